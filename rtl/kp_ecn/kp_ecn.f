@@ -1,0 +1,1 @@
+rtl/kp_ecn/kp_ecn_rewrite.v
