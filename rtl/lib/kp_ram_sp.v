@@ -1,0 +1,133 @@
+module kp_ram_sp #(
+    parameter DEPTH       = 2048,
+    parameter WIDTH       = 39,
+    parameter WAKE_CYCLES = 4
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     ram_en,
+    input  wire                     ram_we,
+    input  wire [$clog2(DEPTH)-1:0] ram_addr,
+    input  wire [        WIDTH-1:0] ram_wdata,
+    output wire [        WIDTH-1:0] ram_rdata,
+    input  wire                     ram_sleep,
+    output wire                     ram_awake
+);
+
+  localparam WAKE_WIDTH = $clog2(WAKE_CYCLES + 1);
+  localparam [WAKE_WIDTH-1:0] WAKE_DONE = WAKE_CYCLES;
+
+  // wake timer
+  reg [WAKE_WIDTH-1:0] wake_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_count_q <= WAKE_DONE;
+    end else if (ram_sleep) begin
+      wake_count_q <= {WAKE_WIDTH{1'b0}};
+    end else if (wake_count_q != WAKE_DONE) begin
+      wake_count_q <= wake_count_q + 1'b1;
+    end
+  end
+
+  assign ram_awake = !ram_sleep && (wake_count_q == WAKE_DONE);
+
+  // sleep blocks every access, as the macro enable is gated in synthesis
+  wire access_en = ram_en && !ram_sleep;
+  wire read_en = access_en && !ram_we;
+  wire write_en = access_en && ram_we;
+
+`ifndef SYNTHESIS
+
+  // behavioural model
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_q;
+
+  always @(posedge clk) begin
+    if (write_en) begin
+      mem[ram_addr] <= ram_wdata;
+    end
+    if (read_en) begin
+      rdata_q <= mem[ram_addr];
+    end
+  end
+
+  assign ram_rdata = rdata_q;
+
+`else
+
+  localparam USE_MACRO = (DEPTH == 2048) && (DEPTH * WIDTH > 4096);
+
+  generate
+    if (USE_MACRO) begin : g_macro
+      localparam TILE_WIDTH = 39;
+      localparam TILES = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+      localparam PAD_WIDTH = TILES * TILE_WIDTH;
+
+      wire                 macro_clk;
+      wire [PAD_WIDTH-1:0] macro_wdata;
+      // the padding bits of the last tile are never read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [PAD_WIDTH-1:0] macro_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg                  read_q;
+      reg  [    WIDTH-1:0] hold_q;
+
+      kp_clock_gate u_clock_gate (
+          .clk     (clk),
+          .gate_en (!ram_sleep),
+          .test_en (1'b0),
+          .gate_clk(macro_clk)
+      );
+
+      assign macro_wdata = {{(PAD_WIDTH - WIDTH) {1'b0}}, ram_wdata};
+
+      genvar tile;
+      for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
+        fakeram7_2048x39 u_macro (
+            .clk    (macro_clk),
+            .ce_in  (access_en),
+            .we_in  (write_en),
+            .addr_in(ram_addr),
+            .wd_in  (macro_wdata[tile*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (macro_rdata[tile*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+
+      // the macro output is only defined after a read, so a holding
+      // register keeps the last read word without adding latency
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_q <= 1'b0;
+        end else begin
+          read_q <= read_en;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (read_q) begin
+          hold_q <= macro_rdata[WIDTH-1:0];
+        end
+      end
+
+      assign ram_rdata = read_q ? macro_rdata[WIDTH-1:0] : hold_q;
+    end else begin : g_flop
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_q;
+
+      always @(posedge clk) begin
+        if (write_en) begin
+          mem[ram_addr] <= ram_wdata;
+        end
+        if (read_en) begin
+          rdata_q <= mem[ram_addr];
+        end
+      end
+
+      assign ram_rdata = rdata_q;
+    end
+  endgenerate
+
+`endif
+
+endmodule

@@ -1,0 +1,8 @@
+rtl/lib/kp_clock_gate.v
+rtl/lib/kp_reset_sync.v
+rtl/lib/kp_ram_sp.v
+rtl/lib/kp_ram_1r1w.v
+rtl/lib/kp_fifo.v
+rtl/lib/kp_skid.v
+rtl/lib/kp_secded_enc.v
+rtl/lib/kp_secded_dec.v
