@@ -1,0 +1,2 @@
+rtl/kp_ingress/kp_ingress_port.v
+rtl/kp_ingress/kp_ingress.v
