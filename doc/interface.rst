@@ -1,0 +1,786 @@
+=====================================
+Karpathos-TM interface specification
+=====================================
+
+Karpathos-TM is the receive half of a RoCEv2 storage NIC. Frames arrive from one
+100 GbE MAC (KP1) or four 25 GbE MACs (KP4). They are checked, classified and cut
+into 64-byte cells, stored in a shared buffer of 16,384 cells (1 MiB), and
+delivered to the host DMA engine in strict priority and deficit round robin
+order. Admission control keeps lossless classes lossless with PFC and headroom,
+ECN marking and CNP requests signal congestion per queue pair, and clock gating
+and bank sleep save power at partial load.
+
+This document specifies what is seen at the ports and registers. It is complete
+enough to build a reference model from, and where RTL and model disagree, this
+document decides which is fixed.
+
+Builds
+======
+
+Both builds come from one source tree. ``kp_top`` has two parameters.
+
+============  ===========  =======  ==================================
+Build         NUM_PORTS    MAC_W    MAC line rate per port
+============  ===========  =======  ==================================
+KP1           1            512      100 Gb/s
+KP4           4            128      25 Gb/s
+============  ===========  =======  ==================================
+
+All ports, including the MAC and host streams, are synchronous to one clock
+``clk`` of 333 MHz. A queue is one port and priority pair. Its number is
+``qid = port * 8 + priority``, so KP1 has 8 queues and KP4 has 32.
+
+Clock and reset
+===============
+
+``rst_n`` is an active-low asynchronous reset. It is synchronised inside the
+block, so internal state leaves reset two clock edges after ``rst_n`` rises.
+There is one reset domain. A reset clears every register to the reset value
+given in this document, empties every queue, returns every buffer cell to the
+free lists and clears every statistic. Packets in flight are lost and are not
+counted.
+
+After reset the QP context memory is cleared, one entry per cycle, which takes
+4,096 cycles. ``STATUS.QP_INIT_DONE`` rises when it is finished. Until then
+``mac_rx_tready`` is low on every port. The register port accepts accesses from
+the third cycle after ``rst_n`` rises, and QP commands issued before
+``QP_INIT_DONE`` wait until the clear is finished.
+
+In the first cycles after reset the outputs are as follows.
+
+=====================  ==========================================================
+Output                 Value after reset
+=====================  ==========================================================
+``mac_rx_tready``      0 until ``QP_INIT_DONE``, then 1
+``pfc_req``            0
+``pfc_tvalid``         0
+``host_tvalid``        0
+``cr_tready``          1 from the third cycle after reset
+``cnp_tvalid``         0
+``s_axil_*ready``      1 from the third cycle after reset
+``s_axil_bvalid``,     0
+``s_axil_rvalid``
+``qacceptn``           1 (run)
+``qdeny``              0
+``qactive``            follows its inputs (see Power management)
+``irq``                0
+=====================  ==========================================================
+
+Every port is disabled after reset (``CTRL.PORT_EN`` is 0). A disabled port
+accepts and discards whole frames. A frame that is already in progress when a
+port leaves reset or is enabled is discarded up to and including its last beat
+and counted in ``DISCARD_SYNC``, because the block did not see it start.
+
+Ports
+=====
+
+MAC receive, one per port
+-------------------------
+
+=================  =====  =====================  ==========================================
+Signal             Dir    Width                  Description
+=================  =====  =====================  ==========================================
+mac_rx_tdata       in     NUM_PORTS x MAC_W      frame bytes, byte 0 in bits 7:0
+mac_rx_tkeep       in     NUM_PORTS x MAC_W/8    contiguous low bytes, partial only on tlast
+mac_rx_tvalid      in     NUM_PORTS              beat valid
+mac_rx_tready      out    NUM_PORTS              beat accepted when high with tvalid
+mac_rx_tlast       in     NUM_PORTS              last beat of a frame
+mac_rx_tuser       in     NUM_PORTS              FCS error, sampled on the last beat
+=================  =====  =====================  ==========================================
+
+Port p uses bits ``[p*MAC_W +: MAC_W]`` of ``mac_rx_tdata`` and the matching
+slice of the other buses. A frame includes its 4-byte FCS. The block never
+checks the FCS itself and trusts ``tuser``. ``mac_rx_tready`` is low only during
+reset, during the QP memory clear and while the Q-Channel is stopped. The MAC
+cannot be stopped otherwise, and the block never drops a beat that it has
+accepted.
+
+PFC transmit, one per port
+--------------------------
+
+=================  =====  =====================  ==========================================
+Signal             Dir    Width                  Description
+=================  =====  =====================  ==========================================
+pfc_req            out    NUM_PORTS              level request to send one PFC frame
+pfc_gnt            in     NUM_PORTS              one-cycle grant from the MAC
+pfc_tdata          out    NUM_PORTS x MAC_W      frame bytes, byte 0 in bits 7:0
+pfc_tkeep          out    NUM_PORTS x MAC_W/8    contiguous low bytes
+pfc_tvalid         out    NUM_PORTS              beat valid
+pfc_tready         in     NUM_PORTS              beat accepted
+pfc_tlast          out    NUM_PORTS              last beat of the frame
+=================  =====  =====================  ==========================================
+
+``pfc_req`` stays high until the MAC answers with ``pfc_gnt``. A grant while
+``pfc_req`` is low is ignored. The frame content is taken from the pause state
+in the grant cycle, so a change that happens while a request waits is carried
+by that same frame. The frame is streamed from the cycle after the grant. In
+KP1 it is one beat with 60 bytes kept. In KP4 it is four beats, the last with
+12 bytes kept. ``pfc_req`` falls in the cycle after the grant and can rise
+again in the cycle after ``pfc_tlast`` is accepted. The MAC appends the FCS.
+
+Host packets
+------------
+
+=================  =====  =====  ================================================
+Signal             Dir    Width  Description
+=================  =====  =====  ================================================
+host_tdata         out    512    frame bytes without FCS, byte 0 in bits 7:0
+host_tkeep         out    64     contiguous low bytes, partial only on tlast
+host_tvalid        out    1      beat valid
+host_tready        in     1      beat accepted
+host_tlast         out    1      last beat of a packet
+host_tuser         out    96     metadata on the first beat, ECC flag on the last
+=================  =====  =====  ================================================
+
+The host stream follows AXI4-Stream rules: while ``host_tvalid`` is high and
+``host_tready`` is low, every output holds. Any ``host_tready`` pattern is legal
+and never loses or reorders data. Bits of ``host_tuser`` that carry no field in
+a beat are zero.
+
+=============  =====  ==================================================================
+Bits           Beat   Field
+=============  =====  ==================================================================
+1:0            first  ingress port
+4:2            first  scheduling priority (the queue the packet was served from)
+18:5           first  frame length in bytes without FCS
+19             first  RoCEv2 packet
+43:20          first  destination QPN (0 for other packets)
+47:44          first  QP generation read at admission
+55:48          first  BTH opcode
+79:56          first  PSN
+80             first  arrived with CE
+81             first  marked CE by this block
+89:82          first  charged cells, the cell count that the credit return must give back
+92:90          first  received priority (used for buffer accounting and PFC)
+94:93          any    zero
+95             last   uncorrectable ECC error in a cell of this packet
+=============  =====  ==================================================================
+
+In a one-beat packet both the first-beat fields and bit 95 are present. For a
+packet that is not RoCEv2 the QPN, generation, opcode and PSN fields are zero.
+
+Credit return
+-------------
+
+=================  =====  =====  ============================================
+Signal             Dir    Width  Description
+=================  =====  =====  ============================================
+cr_tdata           in     48     one return
+cr_tvalid          in     1      return valid
+cr_tready          out    1      return accepted
+=================  =====  =====  ============================================
+
+``cr_tdata`` carries the QPN in bits 23:0, the QP generation from the packet
+metadata in bits 27:24 and a cell count in bits 47:32. Bits 31:28 are ignored.
+One return can give back the cells of several packets of one QP and generation.
+The host must return, in total, exactly the charged cells given in the metadata
+of every RoCEv2 packet it receives. ``cr_tready`` is low while the Q-Channel is
+stopped and may be low at other times.
+
+CNP request
+-----------
+
+=================  =====  =====  ============================================
+Signal             Dir    Width  Description
+=================  =====  =====  ============================================
+cnp_tdata          out    32     QPN in bits 23:0, ingress port in bits 25:24
+cnp_tvalid         out    1      request valid
+cnp_tready         in     1      request accepted
+=================  =====  =====  ============================================
+
+Registers
+---------
+
+The register port is an AXI4-Lite slave with a 16-bit byte address and 32-bit
+data (``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``,
+``s_axil_r*``). Accesses are word aligned, the two low address bits are
+ignored, ``wstrb`` selects the bytes written, and ``awprot`` and ``arprot`` are
+ignored. One read and one write can be in progress at a time.
+
+Power and interrupt
+-------------------
+
+========  =====  ===================================================================
+Signal    Dir    Description
+========  =====  ===================================================================
+qreqn     in     Q-Channel quiescence request, active low
+qacceptn  out    Q-Channel accept, active low
+qdeny     out    Q-Channel deny
+qactive   out    activity hint to the clock controller
+irq       out    level interrupt, high while an enabled cause is pending
+========  =====  ===================================================================
+
+Receive path
+============
+
+Frame checks at the MAC
+-----------------------
+
+Every frame whose first beat is accepted while its port is enabled is counted in
+``RX_FRAMES``. The following frames are dropped and counted per port.
+
+===============  ===========================================================  ==================
+Case             Rule                                                         Counter
+===============  ===========================================================  ==================
+out of sync      frame started before reset or before the port was enabled    ``DISCARD_SYNC``
+runt             fewer than 64 bytes including FCS                            ``DROP_RUNT``
+oversize         more bytes than ``MAX_FRAME`` including FCS                  ``DROP_OVERSIZE``
+FCS error        ``tuser`` high on the last beat                              ``DROP_FCS``
+===============  ===========================================================  ==================
+
+A runt never enters the buffer. An oversize frame is cut at ``MAX_FRAME``
+bytes, and the rest is discarded up to its last beat. A port disabled in the
+middle of a frame ends that frame, which is then dropped with no counter. Each
+of these frames is counted once, in the first matching row.
+
+Classification
+--------------
+
+The parser reads the first two cells (128 bytes) of a frame.
+
+* Up to two VLAN tags (TPID 0x8100 or 0x88A8) are skipped. The L3 offset is 14,
+  18 or 22 bytes. A frame with three or more tags is not IP.
+* EtherType 0x0800 is IPv4 when the IHL is 5 or more, with options allowed.
+  EtherType 0x86DD is IPv6. Any other EtherType is not IP.
+* A frame is RoCEv2 when it is IPv4 that is not a fragment (MF clear and
+  fragment offset 0) with protocol 17, or IPv6 with next header 17, and the UDP
+  destination port is 4791. IPv6 extension headers are not followed, so such a
+  frame is not RoCEv2.
+* From a RoCEv2 frame the BTH opcode (BTH byte 0), the destination QP (BTH bytes
+  5 to 7) and the PSN (BTH bytes 9 to 11) are taken.
+* The IP total length L is the IPv4 total length, or 40 plus the IPv6 payload
+  length. The ECN field is the low two bits of the IPv4 TOS or of the IPv6
+  traffic class.
+
+The received priority of a RoCEv2 frame comes from the port's tables. With
+``CFG.TRUST_DSCP`` clear it is ``PCP_MAP[pcp]``, where pcp is the PCP of the
+outer tag, or 0 for an untagged frame. With ``CFG.TRUST_DSCP`` set it is
+``DSCP_MAP[dscp]``. Every frame that is not RoCEv2 takes ``CFG.DEFAULT_PRIO``.
+
+Each frame is charged a number of cells at admission.
+
+* IP frames: ``ceil((max(l3off + L, 60 + 4 * ntags) + 4) / 64)``, where ntags
+  is the number of tags.
+* Other frames: ``ceil(MAX_FRAME / 64)``.
+
+Packet checks
+-------------
+
+Every frame in the buffer receives one verdict when its last cell has arrived.
+The first failing check in this order decides the reason. Only the IP checks
+have counters of their own, and they count only the frames whose reason they
+are.
+
+=============  ==================================================================  ================
+Check          Rule                                                                Counter
+=============  ==================================================================  ================
+abort          the port was disabled during the frame                              none
+FCS            ``tuser`` was high on the last beat                                  ``DROP_FCS``
+oversize       the frame was cut at ``MAX_FRAME``, whatever its FCS flag           ``DROP_OVERSIZE``
+length         IP frames: F must equal l3off + L, where F is the frame length      ``DROP_LENGTH``
+               without FCS, except that any F up to 60 + 4 x ntags is accepted
+               when F is larger than l3off + L (padding)
+IPv4 checksum  the IPv4 header checksum over IHL x 4 bytes must verify             ``DROP_IPCSUM``
+ICRC           RoCEv2 frames: the invariant CRC must match                          ``DROP_ICRC``
+=============  ==================================================================  ================
+
+Padding is allowed up to 60 bytes plus 4 bytes for each tag, because a switch
+that inserts a tag into a padded frame keeps the padding.
+
+The ICRC is the CRC-32 of Ethernet (reflected, polynomial 0x04C11DB7, initial
+value 0xFFFFFFFF, final inversion, as computed by ``zlib.crc32``) over eight
+bytes of 0xFF followed by the bytes from the L3 offset to l3off + L - 4. In that
+range these fields are replaced by ones: the IPv4 TOS, TTL and header checksum,
+or the IPv6 traffic class, flow label and hop limit; the UDP checksum; and BTH
+byte 4. The four bytes at l3off + L - 4 hold the ICRC, least significant byte
+first. A frame that fails a check is rolled back from the buffer and all of its
+charges are released.
+
+Admission
+=========
+
+Each frame is admitted or dropped when its headers are known, which is by its
+second cell. Admission decisions are made one at a time in arrival order of the
+header events. The charge n is the cell count given under Classification. The
+packet is accounted in queue (port, received priority), which is called its
+accounting queue. A QP priority override changes only the queue the packet is
+scheduled from, never its accounting, headroom or PFC.
+
+Pools
+-----
+
+Each accounting queue has a reserved floor (``FLOOR``). Above the floor it may
+use the shared pool (``SHARED_POOL`` cells for the whole block). A lossless
+queue (its bit set in ``CFG.LOSSLESS``) may also use its port's headroom pool
+(``HEADROOM`` cells per port). The block keeps these counters.
+
+====================  ==========================================================
+Counter               Meaning
+====================  ==========================================================
+floor_used[q]         cells of queue q charged to its floor
+shared_used[q]        cells of queue q charged to the shared pool
+hdrm_used[q]          cells of queue q charged to its port's headroom
+hdrm_port_used[p]     sum of hdrm_used over the queues of port p
+shared_total          sum of shared_used over all queues
+charged_total         all charged cells
+occupancy[q]          floor_used + shared_used + hdrm_used of queue q
+====================  ==========================================================
+
+Checks
+------
+
+The checks run in this order, and the first that fails decides.
+
+#. A RoCEv2 frame whose QP entry is invalid, or whose tag differs from QPN bits
+   23 to 12, is dropped as an unknown QP (``DROP_UNKNOWN_QP``).
+#. A queue in drop mode (see PFC) drops the frame (reason ``DROPMODE``).
+#. The global cap drops the frame (reason ``CAP``) when
+   ``charged_total + held + n > 16384 - 256``. Here held is the number of
+   buffer cells that no charge covers: cells of frames not yet decided and cells
+   of dropped or failed frames not yet returned to the free lists. The margin of
+   256 cells covers cells that can be written before their decision.
+#. The QP credit limit applies to a RoCEv2 frame of a known QP whose limit is
+   not zero. When ``qp_occupancy + n > limit``, a lossy frame is dropped
+   (reason ``QPLIMIT``). A lossless frame is admitted, marked CE if it is ECT,
+   and counted in ``QP_LIMIT_MARK`` whether ECT or not.
+#. The pool check. Let ``f = min(n, FLOOR - floor_used)`` (0 when the floor is
+   full) and ``r = n - f``. Let ``free = max(SHARED_POOL - shared_total, 0)``
+   and ``thr = free << ALPHA`` for ALPHA of 0 or more, or ``free >> -ALPHA``
+   for a negative ALPHA, limited to 32,767. The shared check passes when r is 0,
+   or when ``r <= free`` and ``shared_used < thr``.
+
+   * A lossy queue charges f to its floor and r to the shared pool when the
+     shared check passes, and otherwise drops (reason ``POOL``).
+   * A lossless queue that passes the shared check and is not in XOFF charges
+     the same way. Otherwise, when ``hdrm_port_used + r <= HEADROOM``, it
+     charges f to its floor and r to the headroom. Otherwise it drops (reason
+     ``POOL``) and raises the ``LOSSLESS_DROP`` interrupt cause. A cap drop of
+     a lossless frame raises the same cause.
+
+An admitted frame adds n to ``charged_total`` and, when it is RoCEv2 of a known
+QP, to the QP occupancy, which saturates at 32,767. It is counted in ``ADMIT``.
+Every drop in checks 2 to 5 is counted in the drop counter of its accounting
+queue and reason.
+
+Release
+-------
+
+A charged cell is released one at a time. Each release takes the cell from the
+queue's headroom if it holds any, else from its shared pool if it holds any,
+else from its floor. A release happens when the host read of a cell takes
+place, when a cell of a failed frame is returned to the free lists, and when an
+admitted frame turns out to hold fewer cells than it was charged (the surplus
+is released after the frame completes). All charges and releases that reach a
+counter in one cycle are summed, so none is lost.
+
+QP context
+==========
+
+The block holds 4,096 QP entries, indexed by QPN bits 11 to 0.
+
+=======  ==========  ===================================================================
+Bits     Field       Meaning
+=======  ==========  ===================================================================
+0        VALID       entry installed
+12:1     TAG         QPN bits 23 to 12
+16:13    GEN         generation, counted by hardware
+17       OVR_EN      override the scheduling priority
+20:18    OVR_PRIO    scheduling priority when OVR_EN is set
+34:21    LIMIT       credit limit in cells, 0 for none
+49:35    OCC         occupancy in cells, buffered or held by the host
+50       CNP_RECENT  a CNP was requested within the last interval
+63:51    CNP_TIME    microsecond time of the last CNP request, modulo 8,192
+=======  ==========  ===================================================================
+
+Software reads and writes entries through ``QP_INDEX``, ``QP_DATA_LO``,
+``QP_DATA_HI`` and ``QP_CMD``. A write sets VALID, TAG, OVR_EN, OVR_PRIO and
+LIMIT from the data. When the write installs a QP (VALID goes from 0 to 1, or
+the TAG changes with VALID set), GEN is incremented and OCC, CNP_RECENT and
+CNP_TIME are cleared. Any other write keeps GEN, OCC and the CNP fields.
+Clearing VALID removes the QP and keeps GEN, so a QP removed and installed again
+has a new generation.
+
+The QP occupancy counts cells charged to the QP and not yet returned by the
+host. It rises at admission and falls on a credit return, or when an admitted
+frame fails its checks (rollback). A credit return or rollback applies only when
+the entry is valid, its tag matches and its generation equals the one carried,
+so operations for a removed QP never touch its successor.
+
+=============================  ==============================================================
+Credit return case             Action
+=============================  ==============================================================
+entry invalid or tag differs   ignored, ``CR_UNKNOWN_QP``
+generation differs             ignored, ``CR_GEN_MISMATCH``
+cells above the occupancy      occupancy set to 0, ``CR_UNDERFLOW`` and its interrupt cause
+otherwise                      occupancy reduced by the cells
+=============================  ==============================================================
+
+A rollback whose generation or tag no longer matches is ignored and counted in
+``UNCH_GEN_MISMATCH``. A rollback larger than the occupancy clamps at zero
+without a counter.
+
+Operations on the QP entries take effect in this order when they arrive in the
+same cycle: header events, rollbacks, credit returns, register commands. Every
+operation sees the complete effect of every operation ordered before it,
+including those still in the pipeline.
+
+ECN marking and CNP requests
+============================
+
+Each port has a 16-bit LFSR. Port p starts at ``0xACE1 xor p`` after reset. For
+every admitted frame of the port whose ECN field is ECT(0) or ECT(1), the draw
+is the current value, and the LFSR then steps once:
+``next = (s >> 1) xor (0xB400 if s & 1 else 0)``. Other frames do not step it.
+
+Two judgements are made on the same draw. The queue judgement uses the
+accounting queue's occupancy before this frame's charge with its ``ECN_MIN``,
+``ECN_MAX`` and ``ECN_SLOPE``. The QP judgement, only for RoCEv2 frames of a
+known QP, uses the QP occupancy before this frame's charge with ``QP_ECN_MIN``,
+``QP_ECN_MAX`` and ``QP_ECN_SLOPE``. A judgement with depth d is false when
+``d < min``, true when ``d > max``, and otherwise true when
+``(d - min) * slope > draw``, as unsigned integers. An ECT frame is marked when
+either judgement is true or the QP limit forced it. Marked frames are counted in
+``ECN_MARK`` and delivered with the CE codepoint.
+
+The CE rewrite sets both ECN bits. For IPv4 the header checksum is updated
+incrementally in ones' complement arithmetic, ``HC' = ~(~HC + ~m + m')`` over
+the 16-bit word that holds the TOS, and a result of 0xFFFF is kept as it is.
+For IPv6 the traffic class is rewritten and there is no checksum.
+
+An admitted RoCEv2 frame of a known QP that is marked, or that arrived with CE,
+requests a CNP when CNP_RECENT is clear or when
+``(now - CNP_TIME) mod 8192 >= CNP_INTERVAL``, where now is ``TIME_US``. The
+request enters a four-entry FIFO toward ``cnp_t*``. It is counted in
+``CNP_REQ`` and sets CNP_TIME to now and CNP_RECENT. A request that finds the
+FIFO full is dropped, counted in ``CNP_DROP`` and leaves the entry unchanged. A
+background sweep clears CNP_RECENT in every entry whose interval has passed, at
+least once every 65,536 cycles, so the 13-bit time never wraps into a false
+suppression. Intervals above 4,095 microseconds are not supported.
+
+Buffer
+======
+
+The buffer has eight banks of 2,048 cells. Each 64-bit lane of a cell carries
+SECDED. A single-bit error is corrected and counted in ``ECC_CORRECTED``. A
+double-bit error is counted in ``ECC_UNCORRECTABLE``, raises its interrupt
+cause, and the packet is delivered with ``host_tuser`` bit 95 set on its last
+beat. Cells are allocated in the lowest awake bank that is not being read, so
+data packs into low banks. A bank with no stored cell can sleep. Bank 0 never
+sleeps. With ``CTRL.SLEEP_EN`` set, all other banks sleep once the buffer has
+held no cell for ``SLEEP_IDLE`` microseconds. While traffic is present the
+block keeps a spare awake bank with free cells and wakes banks ahead of need, so
+no frame is lost to wake time. ``STATUS`` shows which banks are awake and which
+hold cells.
+
+A cell is returned to its free list only in the cycle its data is read, so a
+cell can never be reallocated before the read of its old contents.
+
+Scheduling and host output
+==========================
+
+A frame that passes its checks is appended to its scheduling queue: port and
+scheduling priority, which is OVR_PRIO for a RoCEv2 frame of a known QP with
+OVR_EN set and the received priority otherwise. Frames of one queue leave in
+arrival order. Queues are served by priority.
+
+* Priorities whose ``STRICT_MASK`` bit is set are served first, highest
+  priority first.
+* The other priorities share the rest by deficit round robin with
+  ``DRR_QUANTUM`` bytes per round. A deficit may go negative by at most one
+  packet, so the long-run share of busy priorities follows their quanta.
+* In KP4 the four port queues of one priority are served round robin.
+
+The order among frames of different queues is otherwise free, and the model
+checks per-queue order and the strict-priority rule only. Each frame is
+delivered whole, without its FCS, with metadata as given under Ports.
+
+Host backpressure stops the output without loss. While the host is stalled,
+frames stay in the buffer and remain charged until their cells are read.
+
+PFC generation
+==============
+
+PFC state is kept per lossless queue. A queue enters XOFF when an admitted
+frame's charge takes its occupancy above ``FLOOR + XOFF``, or when any part of
+the charge goes to headroom. It leaves XOFF when it holds no headroom cells and
+its occupancy is below ``FLOOR + XON``. A priority removed from
+``CFG.LOSSLESS`` leaves XOFF.
+
+A PFC frame is requested when a priority enters XOFF, when one leaves XOFF, and
+when the port's refresh timer expires while any priority is in XOFF. The timer
+counts ``REFRESH`` cycles and restarts with every frame that carries an XOFF.
+Software sets ``REFRESH`` below the pause time that ``PAUSE_QUANTA`` gives at
+the port's line rate (one quantum is 5.12 ns at 100 Gb/s and 20.48 ns at
+25 Gb/s). A crossing in the same cycle as the timer expiry gives one frame with
+both. The request for an XOFF frame reaches the MAC within 20 cycles of the
+admission that crosses the threshold.
+
+Every PFC frame carries all eight priorities of its port.
+
+=======  ======  ===========================================================
+Offset   Bytes   Content
+=======  ======  ===========================================================
+0        6       destination 01-80-C2-00-00-01
+6        6       source, the port's MAC address (``MAC_HI`` bits 15:8 first)
+12       2       EtherType 0x8808
+14       2       opcode 0x0101
+16       2       class-enable vector, bit i for priority i
+18       16      eight pause times, priority 0 first
+34       26      zero
+=======  ======  ===========================================================
+
+Fields are big-endian. A priority in XOFF has its enable bit set and time
+``PAUSE_QUANTA``. A priority that has left XOFF since the port's last frame has
+its enable bit set and time 0. Other priorities have enable bit and time 0.
+Frames with at least one XOFF are counted in ``PFC_XOFF_FRAMES``, others in
+``PFC_XON_FRAMES``.
+
+The storm watchdog is on when ``WATCHDOG_TIME`` is not zero. A queue that stays
+in XOFF for ``WATCHDOG_TIME`` microseconds with no cell read from it enters drop
+mode. It leaves XOFF (an XON is sent), its arrivals are dropped with reason
+``DROPMODE``, ``STORM`` is counted and its interrupt cause is raised. Drop mode
+ends when the queue's occupancy reaches zero.
+
+Headroom sizing
+---------------
+
+Headroom must hold everything the partner can send after the threshold
+crossing, for every lossless priority of the port at once, because the pool is
+per port and one priority's headroom cells stay in it while the host is
+stalled. For each lossless priority the allowance is
+
+* two maximum frames, ``2 * ceil(MAX_FRAME / 64)`` cells: one that the local
+  MAC is sending when the PFC request is made, and one that the partner has
+  started when its response delay ends;
+* the bytes on the wire during the partner's response delay, the cable delay in
+  both directions and the PFC frame itself (84 bytes with preamble and gap),
+  taken at the worst packing of 85 wire bytes for each 2 cells, so
+  ``2 * ceil(bytes / 85)`` cells.
+
+``HEADROOM`` must be at least the sum of the allowances of the port's lossless
+priorities, and ``SHARED_POOL`` plus all floors and headroom must not exceed
+16,384 - 256 cells. With these settings no lossless frame is dropped.
+
+Registers
+=========
+
+Access types are RW (read and write), RO (read only; writes are ignored with
+OKAY), W1C (write one to clear) and WO (reads return 0). An access to an
+address not listed returns SLVERR, and a read returns zero data with it. In KP1
+the blocks of ports 1 to 3 are not present. Registers marked shadowed are
+written to a shadow copy and take effect only when ``COMMIT`` is written,
+which copies every shadowed register to the active set in the same cycle. Reads
+of a shadowed register return the shadow.
+
+Global registers
+----------------
+
+=======  ==============  ====  ========  ======================================================
+Offset   Name            Type  Reset     Fields
+=======  ==============  ====  ========  ======================================================
+0x000    ID              RO    see text  0x4B5000NN, NN = NUM_PORTS
+0x004    CTRL            RW    0x100     [3:0] PORT_EN, [8] SLEEP_EN
+0x008    STATUS          RO    --        [0] QP_INIT_DONE, [1] Q_STOPPED, [15:8] BANK_AWAKE,
+                                         [23:16] BANK_LIVE
+0x00C    INT_STATUS      W1C   0         [5:0] interrupt causes
+0x010    INT_ENABLE      RW    0         [5:0] cause enables
+0x014    TICK_DIV        RW    333       [15:0] cycles per microsecond
+0x018    COMMIT          WO    --        [0] copy shadowed registers to the active set
+0x01C    SHARED_POOL     RW    0         [14:0] shared pool cells, shadowed
+0x020    CNP_INTERVAL    RW    50        [12:0] minimum CNP interval in microseconds
+0x024    WATCHDOG_TIME   RW    0         [15:0] storm watchdog in microseconds, 0 = off
+0x028    SLEEP_IDLE      RW    100       [15:0] empty time before bank sleep, microseconds
+0x02C    STRICT_MASK     RW    0         [7:0] strict priorities
+0x030    QP_ECN_MIN      RW    0x7FFF    [14:0] shadowed
+0x034    QP_ECN_MAX      RW    0x7FFF    [14:0] shadowed
+0x038    QP_ECN_SLOPE    RW    0         [15:0] shadowed
+0x040    DRR_QUANTUM[i]  RW    2048      [15:0] bytes, priority i at 0x040 + 4i
+0x060    QP_INDEX        RW    0         [11:0] QP entry index
+0x064    QP_DATA_LO      RW    0         entry bits 31:0
+0x068    QP_DATA_HI      RW    0         entry bits 63:32
+0x06C    QP_CMD          RW    0         write 1 reads the entry into QP_DATA, write 2 writes
+                                         QP_DATA to the entry; read [0] BUSY
+0x070    TIME_US         RO    0         [15:0] microsecond time
+0x074    BUF_USED        RO    0         [14:0] cells not in a free list
+0x078    CHARGED         RO    0         [14:0] charged cells
+=======  ==============  ====  ========  ======================================================
+
+A QP command written while ``QP_CMD.BUSY`` is set is ignored. ``QP_DATA`` is
+updated by a read command when BUSY falls.
+
+Port registers
+--------------
+
+Port p's block starts at ``0x1000 + 0x400 * p``.
+
+=======  ==============  ====  ==========  ===================================================
+Offset   Name            Type  Reset       Fields
+=======  ==============  ====  ==========  ===================================================
+0x000    CFG             RW    0           [0] TRUST_DSCP, [3:1] DEFAULT_PRIO, [15:8] LOSSLESS
+0x004    MAX_FRAME       RW    9216        [13:0] bytes including FCS
+0x008    MAC_LO          RW    0           MAC address bits 31:0
+0x00C    MAC_HI          RW    0           [15:0] MAC address bits 47:32
+0x010    PCP_MAP         RW    0xFAC688    priority of PCP i in [3i+2:3i]
+0x014    PAUSE_QUANTA    RW    0xFFFF      [15:0] pause time sent in XOFF
+0x018    REFRESH         RW    50000       [19:0] refresh period in cycles
+0x01C    HEADROOM        RW    0           [14:0] headroom cells, shadowed
+0x020    DSCP_MAP[k]     RW    see text    DSCP 8k+i at [3i+2:3i], k at 0x020 + 4k
+=======  ==============  ====  ==========  ===================================================
+
+``DSCP_MAP`` resets so that every DSCP maps to its class selector (DSCP >> 3).
+
+Queue registers
+---------------
+
+Queue (p, i) has its block at ``0x1000 + 0x400 * p + 0x100 + 0x20 * i``. All of
+them are shadowed.
+
+=======  ==========  ====  ======  =================================================
+Offset   Name        Type  Reset   Fields
+=======  ==========  ====  ======  =================================================
+0x00     FLOOR       RW    0       [14:0] reserved cells
+0x04     ALPHA       RW    0       [3:0] signed shift of the dynamic threshold
+0x08     XOFF        RW    0x7FFF  [14:0] XOFF threshold above the floor
+0x0C     XON         RW    0       [14:0] XON threshold above the floor
+0x10     ECN_MIN     RW    0x7FFF  [14:0]
+0x14     ECN_MAX     RW    0x7FFF  [14:0]
+0x18     ECN_SLOPE   RW    0       [15:0]
+=======  ==========  ====  ======  =================================================
+
+Statistics
+----------
+
+Counters are 64 bits and read only. They are cleared by reset only and wrap at
+2^64. Reading the low word of a counter returns it and copies the high word of
+the same counter into a holding register. Reading any high word returns the
+holding register, so a low read followed by a high read gives a consistent
+64-bit value.
+
+Port p's counters are at ``0x2000 + 0x100 * p + 8 * i`` (low word) and
+``+ 4`` (high word).
+
+====  ======================  ===========================================================
+i     Name                    Counts
+====  ======================  ===========================================================
+0     RX_FRAMES               frames started while the port was enabled
+1     DROP_RUNT               runts
+2     DROP_FCS                frames with an FCS error
+3     DROP_OVERSIZE           frames cut at MAX_FRAME
+4     DISCARD_SYNC            frames discarded because their start was not seen
+5     DROP_IPCSUM             IPv4 header checksum failures
+6     DROP_ICRC               ICRC failures
+7     DROP_LENGTH             length mismatches
+8     DROP_UNKNOWN_QP         RoCEv2 frames for an unknown QP
+9     ADMIT                   admitted frames
+10    ECN_MARK                frames marked CE
+11    QP_LIMIT_MARK           lossless frames over their QP limit
+12    CNP_REQ                 CNP requests issued
+13    CNP_DROP                CNP requests dropped on a full FIFO
+14    PFC_XOFF_FRAMES         PFC frames with at least one XOFF
+15    PFC_XON_FRAMES          PFC frames without XOFF
+====  ======================  ===========================================================
+
+Global counters are at ``0x2400 + 8 * i``.
+
+====  ======================  ===========================================================
+i     Name                    Counts
+====  ======================  ===========================================================
+0     HOST_PKTS               packets delivered to the host
+1     CR_UNKNOWN_QP           credit returns for an unknown QP
+2     CR_GEN_MISMATCH         credit returns with a stale generation
+3     CR_UNDERFLOW            credit returns clamped at zero
+4     UNCH_GEN_MISMATCH       rollbacks for a removed QP
+5     ECC_CORRECTED           cells with a corrected error
+6     ECC_UNCORRECTABLE       cells with an uncorrectable error
+7     DROP_NO_FREE_CELL       cells dropped with no free cell
+8     STORM                   queues put into drop mode
+====  ======================  ===========================================================
+
+Drop counters per queue and reason are at ``0x3000 + 0x20 * qid + 8 * reason``
+with reasons 0 ``POOL``, 1 ``CAP``, 2 ``QPLIMIT`` and 3 ``DROPMODE``.
+
+Interrupts
+----------
+
+====  ====================  =======================================================
+Bit   Cause                 Raised by
+====  ====================  =======================================================
+0     LOSSLESS_DROP         a lossless frame dropped for headroom or cap
+1     CR_UNDERFLOW          a credit return clamped at zero
+2     ECC_UNCORRECTABLE     a double-bit error in a data bank
+3     NO_FREE_CELL          a cell dropped with no free cell
+4     STORM                 a queue entering drop mode
+5     PARITY_FATAL          a parity error in a pointer memory, reset required
+====  ====================  =======================================================
+
+``irq`` is high while any cause is set in ``INT_STATUS`` with its bit set in
+``INT_ENABLE``. It follows a change one cycle later.
+
+Power management
+================
+
+The per-port receive state of KP4 is clocked only while its MAC offers data or
+a frame of that port is in progress. PFC state is clocked while any priority of
+its port is in XOFF or drop mode, a timer runs or a request is pending. Other
+register groups are clock gated by their valid or write strobe.
+
+The Q-Channel stops the block for the clock controller.
+
+* In run (``qreqn`` and ``qacceptn`` high), ``qreqn`` falling requests a stop.
+* The block accepts by driving ``qacceptn`` low when no frame is in flight at
+  any port, the buffer is empty, no PFC, CNP or credit operation is pending and
+  no register access is open. Otherwise it drives ``qdeny`` high.
+* A denied request ends when ``qreqn`` rises, and ``qdeny`` then falls.
+* While stopped, ``mac_rx_tready``, ``cr_tready`` and the register port's
+  ready outputs are low, and the clock may be stopped.
+* ``qreqn`` rising ends the stop, and ``qacceptn`` rises.
+
+``qactive`` is high while any ``mac_rx_tvalid``, ``cr_tvalid``,
+``s_axil_awvalid``, ``s_axil_wvalid`` or ``s_axil_arvalid`` is high, or the
+block is busy. It is driven without a clock, so a register access or a credit
+return wakes a stopped block.
+
+Where requests meet
+===================
+
+=============================================  =============================================
+Requests                                       Outcome
+=============================================  =============================================
+two operations on one QP entry in any cycles   each sees all earlier ones, in the order
+                                               header event, rollback, credit return,
+                                               register command for one cycle
+charge and releases on one queue in a cycle    all applied, summed
+dequeue of a queue's only packet and a         both take effect, and the new packet is
+commit to that queue in one cycle              delivered next
+a write and a read of one bank in one cycle    the write goes to another awake bank, or
+                                               the read waits one cycle; data is unchanged
+a threshold crossing and a refresh expiry      one frame carrying both
+a pause state change while a request waits     carried by the frame sent at the grant
+a register write and a COMMIT                  the write lands in the shadow; it is active
+                                               only after a later COMMIT
+a counter event and a read of that counter     the read returns the value before or after
+                                               the event; none is lost
+a credit return and a header event of one QP   header event first
+a CNP request and a full FIFO                  request dropped, counted, entry unchanged
+=============================================  =============================================
+
+Errors
+======
+
+=====================================================  ==============================================
+Case                                                   Action
+=====================================================  ==============================================
+FCS error, runt, oversize                              drop, count per port
+bad IPv4 checksum, bad ICRC, length mismatch           drop, count per port
+unknown QP                                             drop, count per port
+admission reject in a lossy class                      drop, count per queue and reason
+lossless frame with no headroom left or above the cap  drop, count, interrupt
+no free cell at the write stage                        drop the frame, count, interrupt
+credit return for an unknown QP or stale generation    ignore, count
+credit return below zero                               clamp, count, interrupt
+CNP FIFO full                                          drop the request, count
+data bank single-bit error                             correct, count
+data bank double-bit error                             deliver with the flag, count, interrupt
+pointer memory parity error                            fatal interrupt, reset required
+register access to an unmapped address                 SLVERR
+=====================================================  ==============================================
