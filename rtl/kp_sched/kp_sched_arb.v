@@ -1,0 +1,231 @@
+module kp_sched_arb (
+  clk,
+  rst_n,
+  lk_q_nonempty,
+  lk_deq_ready,
+  lk_deq_done,
+  lk_deq_qid,
+  lk_deq_len,
+  cs_strict_mask,
+  cs_drr_quantum,
+  sc_deq_valid,
+  sc_deq_qid,
+  sc_arb_busy
+);
+
+  parameter NUM_PORTS = 1;
+
+  // verilator lint_off UNUSEDPARAM
+`include "kp_params.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam NQ = NUM_PORTS * KP_PRIOS;
+  localparam NQ_MAX = KP_MAX_PORTS * KP_PRIOS;
+  localparam QUANTUM_W = 16;
+  localparam DEFICIT_W = 20;
+  localparam PEND_W = 3;
+  localparam [DEFICIT_W-1:0] DEFICIT_BIG = KP_MAX_FRAME;
+  localparam integer PORT_LAST = NUM_PORTS - 1;
+  localparam [KP_PORT_W-1:0] PORT_MASK = PORT_LAST[KP_PORT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NQ-1:0] lk_q_nonempty;
+  input wire lk_deq_ready;
+  input wire lk_deq_done;
+  // deficits are kept per priority, so the port bits of a charge are not needed
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [KP_QID_W-1:0] lk_deq_qid;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [KP_LEN_W-1:0] lk_deq_len;
+  input wire [KP_PRIOS-1:0] cs_strict_mask;
+  input wire [KP_PRIOS*QUANTUM_W-1:0] cs_drr_quantum;
+  output wire sc_deq_valid;
+  output wire [KP_QID_W-1:0] sc_deq_qid;
+  output wire sc_arb_busy;
+
+  integer i;
+  integer p;
+
+  // arbiter state
+  reg sc_last_valid_q;
+  reg [KP_QID_W-1:0] sc_last_qid_q;
+  reg [KP_PRIO_W-1:0] sc_drr_cur_q;
+  reg [KP_PRIOS*KP_PORT_W-1:0] sc_port_ptr_q;
+  reg [KP_PRIOS*DEFICIT_W-1:0] sc_deficit_q;
+  reg [KP_PRIOS-1:0] sc_def_pos_q;
+  reg [KP_PRIOS-1:0] sc_def_big_q;
+  reg [KP_PRIOS*PEND_W-1:0] sc_pend_q;
+
+  // queue eligibility
+  // a queue dequeued last cycle is skipped because its nonempty bit is one cycle stale
+  reg [NQ_MAX-1:0] sc_q_elig;
+  reg [KP_PRIOS-1:0] sc_class_ready;
+  reg [KP_PRIOS-1:0] sc_class_busy;
+
+  always @(*) begin
+    sc_q_elig = {NQ_MAX{1'b0}};
+    sc_q_elig[NQ-1:0] = lk_q_nonempty;
+    if (sc_last_valid_q) begin
+      sc_q_elig[sc_last_qid_q] = 1'b0;
+    end
+    sc_class_ready = {KP_PRIOS{1'b0}};
+    sc_class_busy = {KP_PRIOS{1'b0}};
+    for (i = 0; i < NQ; i = i + 1) begin
+      sc_class_ready[i%KP_PRIOS] = sc_class_ready[i%KP_PRIOS] | sc_q_elig[i];
+      sc_class_busy[i%KP_PRIOS] = sc_class_busy[i%KP_PRIOS] | lk_q_nonempty[i];
+    end
+  end
+
+  // strict pick, highest first
+  // a busy strict class whose only queue was just served stalls the lower classes for
+  // that cycle rather than let them pass it on a stale nonempty bit
+  reg sc_strict_busy;
+  reg sc_strict_found;
+  reg [KP_PRIO_W-1:0] sc_strict_prio;
+
+  always @(*) begin
+    sc_strict_busy = 1'b0;
+    sc_strict_found = 1'b0;
+    sc_strict_prio = {KP_PRIO_W{1'b0}};
+    for (i = 0; i < KP_PRIOS; i = i + 1) begin
+      if (cs_strict_mask[i] && sc_class_busy[i]) begin
+        sc_strict_busy = 1'b1;
+        sc_strict_found = sc_class_ready[i];
+        sc_strict_prio = i[KP_PRIO_W-1:0];
+      end
+    end
+  end
+
+  // drr eligibility
+  // a class with an uncharged dequeue is served again only if its deficit covers a
+  // maximum frame or no other class competes, so a deficit overdraws by one packet
+  wire [KP_PRIOS-1:0] sc_drr_busy = sc_class_busy & ~cs_strict_mask;
+  reg [KP_PRIOS-1:0] sc_drr_elig;
+
+  always @(*) begin
+    for (i = 0; i < KP_PRIOS; i = i + 1) begin
+      sc_drr_elig[i] = !cs_strict_mask[i] && sc_class_ready[i] && sc_def_pos_q[i] &&
+        ((sc_pend_q[i*PEND_W+:PEND_W] == {PEND_W{1'b0}}) || sc_def_big_q[i] ||
+         ((sc_drr_busy & ~({{(KP_PRIOS - 1) {1'b0}}, 1'b1} << i)) == {KP_PRIOS{1'b0}}));
+    end
+  end
+
+  // drr pick, round robin from the current class
+  reg sc_drr_found;
+  reg [KP_PRIO_W-1:0] sc_drr_prio;
+  reg [KP_PRIO_W-1:0] sc_drr_idx;
+
+  always @(*) begin
+    sc_drr_found = 1'b0;
+    sc_drr_prio = sc_drr_cur_q;
+    for (i = 0; i < KP_PRIOS; i = i + 1) begin
+      sc_drr_idx = sc_drr_cur_q + i[KP_PRIO_W-1:0];
+      if (!sc_drr_found && sc_drr_elig[sc_drr_idx]) begin
+        sc_drr_found = 1'b1;
+        sc_drr_prio = sc_drr_idx;
+      end
+    end
+  end
+
+  // new round when no busy class has credit left
+  wire sc_replenish = (sc_drr_busy != {KP_PRIOS{1'b0}}) &&
+    ((sc_drr_busy & sc_def_pos_q) == {KP_PRIOS{1'b0}});
+
+  // port pick, round robin after the last port served
+  wire sc_sel_found = sc_strict_busy ? sc_strict_found : sc_drr_found;
+  wire [KP_PRIO_W-1:0] sc_sel_prio = sc_strict_busy ? sc_strict_prio : sc_drr_prio;
+  wire [KP_PORT_W-1:0] sc_port_last = sc_port_ptr_q[sc_sel_prio*KP_PORT_W+:KP_PORT_W];
+  reg [KP_PORT_W-1:0] sc_sel_port;
+  reg [KP_PORT_W-1:0] sc_port_idx;
+  reg sc_port_found;
+
+  always @(*) begin
+    sc_port_found = 1'b0;
+    sc_sel_port = {KP_PORT_W{1'b0}};
+    for (i = 1; i <= NUM_PORTS; i = i + 1) begin
+      sc_port_idx = (sc_port_last + i[KP_PORT_W-1:0]) & PORT_MASK;
+      if (!sc_port_found && sc_q_elig[{sc_port_idx, sc_sel_prio}]) begin
+        sc_port_found = 1'b1;
+        sc_sel_port = sc_port_idx;
+      end
+    end
+  end
+
+  wire sc_take = lk_deq_ready && sc_sel_found;
+  wire [KP_QID_W-1:0] sc_take_qid = {sc_sel_port, sc_sel_prio};
+  wire [KP_PRIO_W-1:0] sc_done_prio = lk_deq_qid[KP_PRIO_W-1:0];
+
+  // deficit and pending update
+  reg [KP_PRIOS*DEFICIT_W-1:0] sc_deficit_next;
+  reg [KP_PRIOS*PEND_W-1:0] sc_pend_next;
+  reg [DEFICIT_W-1:0] sc_def_work;
+  reg [PEND_W-1:0] sc_pend_work;
+
+  always @(*) begin
+    for (p = 0; p < KP_PRIOS; p = p + 1) begin
+      sc_def_work = sc_deficit_q[p*DEFICIT_W+:DEFICIT_W];
+      if (cs_strict_mask[p]) begin
+        sc_def_work = {DEFICIT_W{1'b0}};
+      end else begin
+        if (sc_replenish) begin
+          if (sc_drr_busy[p]) begin
+            sc_def_work = sc_def_work +
+              {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cs_drr_quantum[p*QUANTUM_W+:QUANTUM_W]};
+          end else if (sc_def_pos_q[p]) begin
+            sc_def_work = {DEFICIT_W{1'b0}};
+          end
+        end
+        if (lk_deq_done && (sc_done_prio == p[KP_PRIO_W-1:0])) begin
+          sc_def_work = sc_def_work - {{(DEFICIT_W - KP_LEN_W) {1'b0}}, lk_deq_len};
+        end
+      end
+      sc_deficit_next[p*DEFICIT_W+:DEFICIT_W] = sc_def_work;
+
+      sc_pend_work = sc_pend_q[p*PEND_W+:PEND_W];
+      if (sc_take && (sc_sel_prio == p[KP_PRIO_W-1:0])) begin
+        sc_pend_work = sc_pend_work + 1'b1;
+      end
+      if (lk_deq_done && (sc_done_prio == p[KP_PRIO_W-1:0])) begin
+        sc_pend_work = sc_pend_work - 1'b1;
+      end
+      sc_pend_next[p*PEND_W+:PEND_W] = sc_pend_work;
+    end
+  end
+
+  // state registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_last_valid_q <= 1'b0;
+      sc_last_qid_q <= {KP_QID_W{1'b0}};
+      sc_drr_cur_q <= {KP_PRIO_W{1'b0}};
+      sc_port_ptr_q <= {(KP_PRIOS * KP_PORT_W) {1'b0}};
+      sc_deficit_q <= {(KP_PRIOS * DEFICIT_W) {1'b0}};
+      sc_def_pos_q <= {KP_PRIOS{1'b0}};
+      sc_def_big_q <= {KP_PRIOS{1'b0}};
+      sc_pend_q <= {(KP_PRIOS * PEND_W) {1'b0}};
+    end else begin
+      sc_last_valid_q <= sc_take;
+      sc_last_qid_q <= sc_take_qid;
+      if (sc_take) begin
+        sc_port_ptr_q[sc_sel_prio*KP_PORT_W+:KP_PORT_W] <= sc_sel_port;
+        if (!sc_strict_busy) begin
+          sc_drr_cur_q <= sc_drr_prio;
+        end
+      end
+      sc_deficit_q <= sc_deficit_next;
+      for (p = 0; p < KP_PRIOS; p = p + 1) begin
+        sc_def_pos_q[p] <= !sc_deficit_next[p*DEFICIT_W+DEFICIT_W-1] &&
+          (sc_deficit_next[p*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}});
+        sc_def_big_q[p] <= !sc_deficit_next[p*DEFICIT_W+DEFICIT_W-1] &&
+          (sc_deficit_next[p*DEFICIT_W+:DEFICIT_W] > DEFICIT_BIG);
+      end
+      sc_pend_q <= sc_pend_next;
+    end
+  end
+
+  assign sc_deq_valid = sc_take;
+  assign sc_deq_qid = sc_take_qid;
+  assign sc_arb_busy = (sc_pend_q != {(KP_PRIOS * PEND_W) {1'b0}});
+
+endmodule
