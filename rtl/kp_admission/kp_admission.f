@@ -1,0 +1,4 @@
+rtl/kp_qpctx/kp_qpctx.v
+rtl/kp_admit/kp_admit.v
+rtl/kp_ecn/kp_ecn.v
+rtl/kp_admission/kp_admission.v

@@ -1,0 +1,258 @@
+module kp_admission (
+    clk,
+    rst_n,
+    pa_he_valid,
+    pa_he_data,
+    lk_unch_valid,
+    lk_unch_data,
+    qc_unch_ready,
+    sc_cr_valid,
+    sc_cr_data,
+    qc_cr_ready,
+    cs_qp_req_valid,
+    cs_qp_req_write,
+    cs_qp_req_idx,
+    cs_qp_req_data,
+    qc_reg_ready,
+    qc_reg_rsp_valid,
+    qc_reg_rsp_data,
+    qc_init_done,
+    lk_rel0_valid,
+    lk_rel0_qid,
+    lk_rel1_valid,
+    lk_rel1_qid,
+    lk_held_cells,
+    pf_xoff,
+    pf_drop_mode,
+    cs_lossless_mask,
+    cs_headroom,
+    cs_floor,
+    cs_alpha,
+    cs_ecn_min,
+    cs_ecn_max,
+    cs_ecn_slope,
+    cs_shared_pool,
+    cs_qp_ecn_min,
+    cs_qp_ecn_max,
+    cs_qp_ecn_slope,
+    cs_cnp_interval,
+    cs_now_us,
+    ad_dec_valid,
+    ad_dec_data,
+    ad_pp_occ,
+    ad_pp_hdrm_nz,
+    ad_enq_valid,
+    ad_enq_qid,
+    ad_enq_hdrm,
+    ad_charged,
+    cnp_tdata,
+    cnp_tvalid,
+    cnp_tready,
+    ad_ev,
+    ad_gev,
+    ad_drop_valid,
+    ad_drop_qid,
+    ad_drop_reason,
+    ad_int_lossless,
+    ad_busy
+);
+
+  parameter NUM_PORTS = 1;
+
+  // verilator lint_off UNUSEDPARAM
+  `include "kp_params.vh"
+  `include "kp_records.vh"
+  `include "kp_stats.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam NQ = NUM_PORTS * KP_PRIOS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire pa_he_valid;
+  input wire [KP_HE_W-1:0] pa_he_data;
+  input wire lk_unch_valid;
+  input wire [KP_UN_W-1:0] lk_unch_data;
+  output wire qc_unch_ready;
+  input wire sc_cr_valid;
+  input wire [KP_CR_W-1:0] sc_cr_data;
+  output wire qc_cr_ready;
+  input wire cs_qp_req_valid;
+  input wire cs_qp_req_write;
+  input wire [KP_QP_IDX_W-1:0] cs_qp_req_idx;
+  input wire [KP_QP_ENTRY_W-1:0] cs_qp_req_data;
+  output wire qc_reg_ready;
+  output wire qc_reg_rsp_valid;
+  output wire [KP_QP_ENTRY_W-1:0] qc_reg_rsp_data;
+  output wire qc_init_done;
+  input wire lk_rel0_valid;
+  input wire [KP_QID_W-1:0] lk_rel0_qid;
+  input wire lk_rel1_valid;
+  input wire [KP_QID_W-1:0] lk_rel1_qid;
+  input wire [KP_CNT_W-1:0] lk_held_cells;
+  input wire [NQ-1:0] pf_xoff;
+  input wire [NQ-1:0] pf_drop_mode;
+  input wire [NQ-1:0] cs_lossless_mask;
+  input wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
+  input wire [NQ*KP_CNT_W-1:0] cs_floor;
+  input wire [NQ*KP_ALPHA_W-1:0] cs_alpha;
+  input wire [NQ*KP_CNT_W-1:0] cs_ecn_min;
+  input wire [NQ*KP_CNT_W-1:0] cs_ecn_max;
+  input wire [NQ*KP_SLOPE_W-1:0] cs_ecn_slope;
+  input wire [KP_CNT_W-1:0] cs_shared_pool;
+  input wire [KP_CNT_W-1:0] cs_qp_ecn_min;
+  input wire [KP_CNT_W-1:0] cs_qp_ecn_max;
+  input wire [KP_SLOPE_W-1:0] cs_qp_ecn_slope;
+  input wire [KP_CNP_TIME_W-1:0] cs_cnp_interval;
+  input wire [KP_TIME_W-1:0] cs_now_us;
+  output wire ad_dec_valid;
+  output wire [KP_DEC_W-1:0] ad_dec_data;
+  output wire [NQ*KP_CNT_W-1:0] ad_pp_occ;
+  output wire [NQ-1:0] ad_pp_hdrm_nz;
+  output wire ad_enq_valid;
+  output wire [KP_QID_W-1:0] ad_enq_qid;
+  output wire ad_enq_hdrm;
+  output wire [KP_CNT_W-1:0] ad_charged;
+  output wire [KP_CNP_W-1:0] cnp_tdata;
+  output wire cnp_tvalid;
+  input wire cnp_tready;
+  output wire [NUM_PORTS*KP_AD_EV_W-1:0] ad_ev;
+  output wire [KP_AD_GEV_W-1:0] ad_gev;
+  output wire ad_drop_valid;
+  output wire [KP_QID_W-1:0] ad_drop_qid;
+  output wire [1:0] ad_drop_reason;
+  output wire ad_int_lossless;
+  output wire ad_busy;
+
+  // stage 2 and 3 links
+  wire qc_he_valid_s2;
+  wire [KP_HE_W-1:0] qc_he_data_s2;
+  wire qc_known_s2;
+  wire [KP_QE_OCC_W-1:0] qc_occ_s2;
+  wire [KP_QE_LIMIT_W-1:0] qc_limit_s2;
+  wire qc_he_valid_s3;
+  wire [KP_HE_W-1:0] qc_he_data_s3;
+  wire qc_known_s3;
+  wire [KP_QP_GEN_W-1:0] qc_gen_s3;
+  wire [KP_PRIO_W-1:0] qc_qprio_s3;
+  wire qc_cnp_ok_s3;
+  wire qc_busy;
+  wire ad_admit_s2;
+  wire ad_force_s2;
+  wire [KP_QID_W-1:0] ad_qid_s2;
+  wire [KP_CNT_W-1:0] ad_qdepth_s2;
+  wire ec_cnp_set_s3;
+  wire ec_busy;
+
+  kp_qpctx u_qpctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pa_he_valid(pa_he_valid),
+      .pa_he_data(pa_he_data),
+      .lk_unch_valid(lk_unch_valid),
+      .lk_unch_data(lk_unch_data),
+      .qc_unch_ready(qc_unch_ready),
+      .sc_cr_valid(sc_cr_valid),
+      .sc_cr_data(sc_cr_data),
+      .qc_cr_ready(qc_cr_ready),
+      .cs_qp_req_valid(cs_qp_req_valid),
+      .cs_qp_req_write(cs_qp_req_write),
+      .cs_qp_req_idx(cs_qp_req_idx),
+      .cs_qp_req_data(cs_qp_req_data),
+      .qc_reg_ready(qc_reg_ready),
+      .qc_reg_rsp_valid(qc_reg_rsp_valid),
+      .qc_reg_rsp_data(qc_reg_rsp_data),
+      .qc_init_done(qc_init_done),
+      .cs_cnp_interval(cs_cnp_interval),
+      .cs_now_us(cs_now_us),
+      .ad_admit_s2(ad_admit_s2),
+      .ec_cnp_set_s3(ec_cnp_set_s3),
+      .qc_he_valid_s2(qc_he_valid_s2),
+      .qc_he_data_s2(qc_he_data_s2),
+      .qc_known_s2(qc_known_s2),
+      .qc_occ_s2(qc_occ_s2),
+      .qc_limit_s2(qc_limit_s2),
+      .qc_he_valid_s3(qc_he_valid_s3),
+      .qc_he_data_s3(qc_he_data_s3),
+      .qc_known_s3(qc_known_s3),
+      .qc_gen_s3(qc_gen_s3),
+      .qc_qprio_s3(qc_qprio_s3),
+      .qc_cnp_ok_s3(qc_cnp_ok_s3),
+      .qc_gev(ad_gev),
+      .qc_busy(qc_busy)
+  );
+
+  kp_admit #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_admit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .qc_he_valid_s2(qc_he_valid_s2),
+      .qc_he_data_s2(qc_he_data_s2),
+      .qc_known_s2(qc_known_s2),
+      .qc_occ_s2(qc_occ_s2),
+      .qc_limit_s2(qc_limit_s2),
+      .lk_rel0_valid(lk_rel0_valid),
+      .lk_rel0_qid(lk_rel0_qid),
+      .lk_rel1_valid(lk_rel1_valid),
+      .lk_rel1_qid(lk_rel1_qid),
+      .lk_held_cells(lk_held_cells),
+      .pf_xoff(pf_xoff),
+      .pf_drop_mode(pf_drop_mode),
+      .cs_lossless_mask(cs_lossless_mask),
+      .cs_headroom(cs_headroom),
+      .cs_floor(cs_floor),
+      .cs_alpha(cs_alpha),
+      .cs_shared_pool(cs_shared_pool),
+      .ad_admit_s2(ad_admit_s2),
+      .ad_force_s2(ad_force_s2),
+      .ad_qid_out_s2(ad_qid_s2),
+      .ad_qdepth_s2(ad_qdepth_s2),
+      .ad_pp_occ(ad_pp_occ),
+      .ad_pp_hdrm_nz(ad_pp_hdrm_nz),
+      .ad_enq_valid(ad_enq_valid),
+      .ad_enq_qid(ad_enq_qid),
+      .ad_enq_hdrm(ad_enq_hdrm),
+      .ad_charged(ad_charged),
+      .ad_drop_valid(ad_drop_valid),
+      .ad_drop_qid(ad_drop_qid),
+      .ad_drop_reason(ad_drop_reason),
+      .ad_int_lossless(ad_int_lossless)
+  );
+
+  kp_ecn #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ecn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .qc_he_valid_s2(qc_he_valid_s2),
+      .ad_qid_s2(ad_qid_s2),
+      .qc_occ_s2(qc_occ_s2),
+      .ad_admit_s2(ad_admit_s2),
+      .ad_force_s2(ad_force_s2),
+      .ad_qdepth_s2(ad_qdepth_s2),
+      .cs_ecn_min(cs_ecn_min),
+      .cs_ecn_max(cs_ecn_max),
+      .cs_ecn_slope(cs_ecn_slope),
+      .cs_qp_ecn_min(cs_qp_ecn_min),
+      .cs_qp_ecn_max(cs_qp_ecn_max),
+      .cs_qp_ecn_slope(cs_qp_ecn_slope),
+      .qc_he_valid_s3(qc_he_valid_s3),
+      .qc_he_data_s3(qc_he_data_s3),
+      .qc_known_s3(qc_known_s3),
+      .qc_gen_s3(qc_gen_s3),
+      .qc_qprio_s3(qc_qprio_s3),
+      .qc_cnp_ok_s3(qc_cnp_ok_s3),
+      .ec_cnp_set_s3(ec_cnp_set_s3),
+      .ad_dec_valid(ad_dec_valid),
+      .ad_dec_data(ad_dec_data),
+      .cnp_tdata(cnp_tdata),
+      .cnp_tvalid(cnp_tvalid),
+      .cnp_tready(cnp_tready),
+      .ad_ev(ad_ev),
+      .ec_busy(ec_busy)
+  );
+
+  assign ad_busy = qc_busy || ec_busy;
+
+endmodule

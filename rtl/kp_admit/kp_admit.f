@@ -1,0 +1,1 @@
+rtl/kp_admit/kp_admit.v

@@ -1,0 +1,340 @@
+module kp_admit (
+    clk,
+    rst_n,
+    qc_he_valid_s2,
+    qc_he_data_s2,
+    qc_known_s2,
+    qc_occ_s2,
+    qc_limit_s2,
+    lk_rel0_valid,
+    lk_rel0_qid,
+    lk_rel1_valid,
+    lk_rel1_qid,
+    lk_held_cells,
+    pf_xoff,
+    pf_drop_mode,
+    cs_lossless_mask,
+    cs_headroom,
+    cs_floor,
+    cs_alpha,
+    cs_shared_pool,
+    ad_admit_s2,
+    ad_force_s2,
+    ad_qid_out_s2,
+    ad_qdepth_s2,
+    ad_pp_occ,
+    ad_pp_hdrm_nz,
+    ad_enq_valid,
+    ad_enq_qid,
+    ad_enq_hdrm,
+    ad_charged,
+    ad_drop_valid,
+    ad_drop_qid,
+    ad_drop_reason,
+    ad_int_lossless
+);
+
+  parameter NUM_PORTS = 1;
+
+  // verilator lint_off UNUSEDPARAM
+  `include "kp_params.vh"
+  `include "kp_records.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam NQ = NUM_PORTS * KP_PRIOS;
+  localparam CNT_W = KP_CNT_W;
+  localparam N_W = KP_PKT_CELLS_W;
+  localparam WIDE_W = CNT_W + 2;
+  localparam THR_W = CNT_W + 8;
+  localparam [WIDE_W-1:0] CAP_LIMIT = KP_NUM_CELLS - KP_PREADMIT_MARGIN;
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+  localparam PORT_LAST = NUM_PORTS - 1;
+  localparam [KP_PORT_W-1:0] PORT_MASK = PORT_LAST[KP_PORT_W-1:0];
+  localparam SEL_W = $clog2(NQ);
+
+  input wire clk;
+  input wire rst_n;
+  input wire qc_he_valid_s2;
+  input wire [KP_HE_W-1:0] qc_he_data_s2;
+  input wire qc_known_s2;
+  input wire [KP_QE_OCC_W-1:0] qc_occ_s2;
+  input wire [KP_QE_LIMIT_W-1:0] qc_limit_s2;
+  input wire lk_rel0_valid;
+  input wire [KP_QID_W-1:0] lk_rel0_qid;
+  input wire lk_rel1_valid;
+  input wire [KP_QID_W-1:0] lk_rel1_qid;
+  input wire [CNT_W-1:0] lk_held_cells;
+  input wire [NQ-1:0] pf_xoff;
+  input wire [NQ-1:0] pf_drop_mode;
+  input wire [NQ-1:0] cs_lossless_mask;
+  input wire [NUM_PORTS*CNT_W-1:0] cs_headroom;
+  input wire [NQ*CNT_W-1:0] cs_floor;
+  input wire [NQ*KP_ALPHA_W-1:0] cs_alpha;
+  input wire [CNT_W-1:0] cs_shared_pool;
+  output wire ad_admit_s2;
+  output wire ad_force_s2;
+  output wire [KP_QID_W-1:0] ad_qid_out_s2;
+  output wire [CNT_W-1:0] ad_qdepth_s2;
+  output wire [NQ*CNT_W-1:0] ad_pp_occ;
+  output wire [NQ-1:0] ad_pp_hdrm_nz;
+  output reg ad_enq_valid;
+  output reg [KP_QID_W-1:0] ad_enq_qid;
+  output reg ad_enq_hdrm;
+  output wire [CNT_W-1:0] ad_charged;
+  output reg ad_drop_valid;
+  output reg [KP_QID_W-1:0] ad_drop_qid;
+  output reg [1:0] ad_drop_reason;
+  output reg ad_int_lossless;
+
+  // counters
+  wire [NQ*CNT_W-1:0] ad_floor_used;
+  wire [NQ*CNT_W-1:0] ad_shared_used;
+  wire [NQ*CNT_W-1:0] ad_occ;
+  wire [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used;
+  reg [CNT_W-1:0] ad_shared_total;
+  reg [CNT_W-1:0] ad_charged_total;
+
+  // header fields
+  wire [KP_PORT_W-1:0] ad_port_s2 = qc_he_data_s2[KP_HE_PORT_LSB+:KP_PORT_W] & PORT_MASK;
+  wire [KP_PRIO_W-1:0] ad_prio_s2 = qc_he_data_s2[KP_HE_PRIO_LSB+:KP_PRIO_W];
+  wire ad_roce_s2 = qc_he_data_s2[KP_HE_ROCE];
+  wire [N_W-1:0] ad_n_s2 = qc_he_data_s2[KP_HE_CELLS_LSB+:N_W];
+  wire [KP_QID_W-1:0] ad_qid_s2 = {ad_port_s2, ad_prio_s2};
+  wire [SEL_W-1:0] ad_sel_s2 = ad_qid_s2[SEL_W-1:0];
+
+  // selected queue
+  wire [CNT_W-1:0] ad_fu_s2 = ad_floor_used[ad_qid_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_su_s2 = ad_shared_used[ad_qid_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_hpu_s2 = ad_hdrm_port_used[ad_port_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_floor_s2 = cs_floor[ad_qid_s2*CNT_W+:CNT_W];
+  wire signed [KP_ALPHA_W-1:0] ad_alpha_s2 = cs_alpha[ad_qid_s2*KP_ALPHA_W+:KP_ALPHA_W];
+  wire [CNT_W-1:0] ad_headroom_s2 = cs_headroom[ad_port_s2*CNT_W+:CNT_W];
+  wire ad_lossless_s2 = cs_lossless_mask[ad_sel_s2];
+  wire ad_xoff_s2 = pf_xoff[ad_sel_s2];
+  wire ad_dropmode_s2 = pf_drop_mode[ad_sel_s2];
+
+  assign ad_qdepth_s2 = ad_occ[ad_qid_s2*CNT_W+:CNT_W];
+
+  // cap
+  wire [WIDE_W-1:0] ad_cap_sum_s2 = {2'b00, ad_charged_total} + {2'b00, lk_held_cells} +
+      {{(WIDE_W - N_W) {1'b0}}, ad_n_s2};
+  wire ad_cap_fail_s2 = (ad_cap_sum_s2 > CAP_LIMIT);
+
+  // qp credit limit
+  wire [CNT_W:0] ad_qp_sum_s2 = {1'b0, qc_occ_s2} + {{(CNT_W + 1 - N_W) {1'b0}}, ad_n_s2};
+  wire ad_qp_over_s2 = qc_known_s2 && (qc_limit_s2 != {KP_QE_LIMIT_W{1'b0}}) &&
+      (ad_qp_sum_s2 > {{(CNT_W + 1 - KP_QE_LIMIT_W) {1'b0}}, qc_limit_s2});
+
+  // floor part: r = n when the floor is full, else max(fu + n - floor, 0)
+  wire ad_floor_full_s2 = (ad_fu_s2 >= ad_floor_s2);
+  wire [CNT_W+1:0] ad_over_s2 = {2'b00, ad_fu_s2} + {{(CNT_W + 2 - N_W) {1'b0}}, ad_n_s2} -
+      {2'b00, ad_floor_s2};
+  wire ad_over_neg_s2 = ad_over_s2[CNT_W+1];
+  wire [N_W-1:0] ad_r_s2 = ad_floor_full_s2 ? ad_n_s2 :
+      ad_over_neg_s2 ? {N_W{1'b0}} : ad_over_s2[N_W-1:0];
+  wire [N_W-1:0] ad_f_s2 = ad_n_s2 - ad_r_s2;
+  wire ad_r_zero_s2 = (ad_r_s2 == {N_W{1'b0}});
+
+  // shared pool with the dynamic threshold
+  wire [CNT_W:0] ad_free_diff_s2 = {1'b0, cs_shared_pool} - {1'b0, ad_shared_total};
+  wire [CNT_W-1:0] ad_free_s2 = ad_free_diff_s2[CNT_W] ? {CNT_W{1'b0}} : ad_free_diff_s2[CNT_W-1:0];
+  wire [KP_ALPHA_W-1:0] ad_alpha_neg_s2 = -ad_alpha_s2;
+  wire [THR_W-1:0] ad_thr_wide_s2 = ad_alpha_s2[KP_ALPHA_W-1] ?
+      {{(THR_W - CNT_W) {1'b0}}, ad_free_s2} >> ad_alpha_neg_s2 :
+      {{(THR_W - CNT_W) {1'b0}}, ad_free_s2} << ad_alpha_s2[KP_ALPHA_W-2:0];
+  wire [CNT_W-1:0] ad_thr_s2 = (|ad_thr_wide_s2[THR_W-1:CNT_W]) ? CNT_MAX : ad_thr_wide_s2[CNT_W-1:0];
+  wire ad_shared_ok_s2 = ad_r_zero_s2 ||
+      (({{(CNT_W - N_W) {1'b0}}, ad_r_s2} <= ad_free_s2) && (ad_su_s2 < ad_thr_s2));
+
+  // headroom
+  wire [CNT_W:0] ad_hdrm_sum_s2 = {1'b0, ad_hpu_s2} + {{(CNT_W + 1 - N_W) {1'b0}}, ad_r_s2};
+  wire ad_hdrm_ok_s2 = (ad_hdrm_sum_s2 <= {1'b0, ad_headroom_s2});
+
+  // decision
+  reg ad_admit;
+  reg ad_to_hdrm;
+  reg ad_counted_drop;
+  reg [1:0] ad_reason;
+  reg ad_lossless_drop;
+
+  always @(*) begin
+    ad_admit = 1'b0;
+    ad_to_hdrm = 1'b0;
+    ad_counted_drop = 1'b0;
+    ad_reason = KP_DR_POOL;
+    ad_lossless_drop = 1'b0;
+    if (ad_roce_s2 && !qc_known_s2) begin
+      ad_admit = 1'b0;
+    end else if (ad_dropmode_s2) begin
+      ad_counted_drop = 1'b1;
+      ad_reason = KP_DR_DROPMODE;
+    end else if (ad_cap_fail_s2) begin
+      ad_counted_drop = 1'b1;
+      ad_reason = KP_DR_CAP;
+      ad_lossless_drop = ad_lossless_s2;
+    end else if (ad_qp_over_s2 && !ad_lossless_s2) begin
+      ad_counted_drop = 1'b1;
+      ad_reason = KP_DR_QPLIMIT;
+    end else if (ad_shared_ok_s2 && !(ad_lossless_s2 && ad_xoff_s2)) begin
+      ad_admit = 1'b1;
+    end else if (ad_lossless_s2 && ad_hdrm_ok_s2) begin
+      ad_admit   = 1'b1;
+      ad_to_hdrm = 1'b1;
+    end else begin
+      ad_counted_drop = 1'b1;
+      ad_reason = KP_DR_POOL;
+      ad_lossless_drop = ad_lossless_s2;
+    end
+  end
+
+  wire ad_charge_s2 = qc_he_valid_s2 && ad_admit;
+
+  assign ad_admit_s2   = ad_charge_s2;
+  assign ad_force_s2   = ad_charge_s2 && ad_qp_over_s2;
+  assign ad_qid_out_s2 = ad_qid_s2;
+
+  // charge and release per queue, summed in one update
+  reg [1:0] ad_rel_hdrm_port[0:NUM_PORTS-1];
+  reg [1:0] ad_rel_shared_all;
+  wire [1:0] ad_rel_count = {1'b0, lk_rel0_valid} + {1'b0, lk_rel1_valid};
+  wire [N_W-1:0] ad_charge_f = ad_charge_s2 ? ad_f_s2 : {N_W{1'b0}};
+  wire [N_W-1:0] ad_charge_r = ad_charge_s2 ? ad_r_s2 : {N_W{1'b0}};
+  wire [N_W-1:0] ad_charge_n = ad_charge_s2 ? ad_n_s2 : {N_W{1'b0}};
+
+  wire [1:0] ad_rel_h[0:NQ-1];
+  wire [1:0] ad_rel_s[0:NQ-1];
+
+  genvar q;
+  generate
+    for (q = 0; q < NQ; q = q + 1) begin : g_queue
+      wire hit0 = lk_rel0_valid && (lk_rel0_qid == q);
+      wire hit1 = lk_rel1_valid && (lk_rel1_qid == q);
+      wire [1:0] count = {1'b0, hit0} + {1'b0, hit1};
+      wire mine = (ad_qid_s2 == q);
+      reg [CNT_W-1:0] fu;
+      reg [CNT_W-1:0] su;
+      reg [CNT_W-1:0] hu;
+      reg [CNT_W-1:0] occ;
+      wire hu_nz = |hu;
+      wire hu_many = |hu[CNT_W-1:1];
+      wire su_nz = |su;
+      wire su_many = |su[CNT_W-1:1];
+
+      // headroom first, then shared, then floor
+      wire [1:0] take_h = !hu_nz ? 2'd0 : ((count == 2'd2) && !hu_many) ? 2'd1 : count;
+      wire [1:0] left_s = count - take_h;
+      wire [1:0] take_s = !su_nz ? 2'd0 : ((left_s == 2'd2) && !su_many) ? 2'd1 : left_s;
+      wire [1:0] take_f = left_s - take_s;
+
+      wire [N_W-1:0] add_f = mine ? ad_charge_f : {N_W{1'b0}};
+      wire [N_W-1:0] add_s = (mine && !ad_to_hdrm) ? ad_charge_r : {N_W{1'b0}};
+      wire [N_W-1:0] add_h = (mine && ad_to_hdrm) ? ad_charge_r : {N_W{1'b0}};
+      wire [N_W-1:0] add_n = mine ? ad_charge_n : {N_W{1'b0}};
+      wire touch = hit0 || hit1 || (mine && ad_charge_s2);
+      wire gclk;
+
+      assign ad_rel_h[q] = take_h;
+      assign ad_rel_s[q] = take_s;
+
+      kp_clock_gate u_gate (
+          .clk(clk),
+          .gate_en(touch),
+          .test_en(1'b0),
+          .gate_clk(gclk)
+      );
+
+      always @(posedge gclk or negedge rst_n) begin
+        if (!rst_n) begin
+          fu  <= {CNT_W{1'b0}};
+          su  <= {CNT_W{1'b0}};
+          hu  <= {CNT_W{1'b0}};
+          occ <= {CNT_W{1'b0}};
+        end else begin
+          fu  <= fu + {{(CNT_W - N_W) {1'b0}}, add_f} - {{(CNT_W - 2) {1'b0}}, take_f};
+          su  <= su + {{(CNT_W - N_W) {1'b0}}, add_s} - {{(CNT_W - 2) {1'b0}}, take_s};
+          hu  <= hu + {{(CNT_W - N_W) {1'b0}}, add_h} - {{(CNT_W - 2) {1'b0}}, take_h};
+          occ <= occ + {{(CNT_W - N_W) {1'b0}}, add_n} - {{(CNT_W - 2) {1'b0}}, count};
+        end
+      end
+
+      assign ad_floor_used[q*CNT_W+:CNT_W] = fu;
+      assign ad_shared_used[q*CNT_W+:CNT_W] = su;
+      assign ad_occ[q*CNT_W+:CNT_W] = occ;
+      assign ad_pp_occ[q*CNT_W+:CNT_W] = occ;
+      assign ad_pp_hdrm_nz[q] = hu_nz;
+    end
+  endgenerate
+
+  // port and global sums of released cells
+  integer i;
+  integer p;
+
+  always @(*) begin
+    ad_rel_shared_all = 2'd0;
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      ad_rel_hdrm_port[p] = 2'd0;
+    end
+    for (i = 0; i < NQ; i = i + 1) begin
+      ad_rel_shared_all = ad_rel_shared_all + ad_rel_s[i];
+      ad_rel_hdrm_port[i/KP_PRIOS] = ad_rel_hdrm_port[i/KP_PRIOS] + ad_rel_h[i];
+    end
+  end
+
+  genvar pt;
+  generate
+    for (pt = 0; pt < NUM_PORTS; pt = pt + 1) begin : g_port
+      wire mine = (ad_port_s2 == pt);
+      wire [N_W-1:0] add_h = (mine && ad_to_hdrm) ? ad_charge_r : {N_W{1'b0}};
+
+      reg [CNT_W-1:0] hpu;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hpu <= {CNT_W{1'b0}};
+        end else begin
+          hpu <= hpu + {{(CNT_W - N_W) {1'b0}}, add_h} - {{(CNT_W - 2) {1'b0}}, ad_rel_hdrm_port[pt]};
+        end
+      end
+
+      assign ad_hdrm_port_used[pt*CNT_W+:CNT_W] = hpu;
+    end
+  endgenerate
+
+  wire [N_W-1:0] ad_add_shared = ad_to_hdrm ? {N_W{1'b0}} : ad_charge_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_shared_total  <= {CNT_W{1'b0}};
+      ad_charged_total <= {CNT_W{1'b0}};
+    end else begin
+      ad_shared_total <= ad_shared_total + {{(CNT_W - N_W) {1'b0}}, ad_add_shared} -
+          {{(CNT_W - 2) {1'b0}}, ad_rel_shared_all};
+      ad_charged_total <= ad_charged_total + {{(CNT_W - N_W) {1'b0}}, ad_charge_n} -
+          {{(CNT_W - 2) {1'b0}}, ad_rel_count};
+    end
+  end
+
+  assign ad_charged = ad_charged_total;
+
+  // enqueue and drop reports, visible with the charge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_enq_valid <= 1'b0;
+      ad_enq_qid <= {KP_QID_W{1'b0}};
+      ad_enq_hdrm <= 1'b0;
+      ad_drop_valid <= 1'b0;
+      ad_drop_qid <= {KP_QID_W{1'b0}};
+      ad_drop_reason <= 2'd0;
+      ad_int_lossless <= 1'b0;
+    end else begin
+      ad_enq_valid <= ad_charge_s2;
+      ad_enq_qid <= ad_qid_s2;
+      ad_enq_hdrm <= ad_to_hdrm && !ad_r_zero_s2;
+      ad_drop_valid <= qc_he_valid_s2 && ad_counted_drop;
+      ad_drop_qid <= ad_qid_s2;
+      ad_drop_reason <= ad_reason;
+      ad_int_lossless <= qc_he_valid_s2 && ad_lossless_drop;
+    end
+  end
+
+endmodule

@@ -1,0 +1,275 @@
+module kp_ecn (
+    clk,
+    rst_n,
+    qc_he_valid_s2,
+    ad_qid_s2,
+    qc_occ_s2,
+    ad_admit_s2,
+    ad_force_s2,
+    ad_qdepth_s2,
+    cs_ecn_min,
+    cs_ecn_max,
+    cs_ecn_slope,
+    cs_qp_ecn_min,
+    cs_qp_ecn_max,
+    cs_qp_ecn_slope,
+    qc_he_valid_s3,
+    qc_he_data_s3,
+    qc_known_s3,
+    qc_gen_s3,
+    qc_qprio_s3,
+    qc_cnp_ok_s3,
+    ec_cnp_set_s3,
+    ad_dec_valid,
+    ad_dec_data,
+    cnp_tdata,
+    cnp_tvalid,
+    cnp_tready,
+    ad_ev,
+    ec_busy
+);
+
+  parameter NUM_PORTS = 1;
+
+  // verilator lint_off UNUSEDPARAM
+  `include "kp_params.vh"
+  `include "kp_records.vh"
+  `include "kp_stats.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam NQ = NUM_PORTS * KP_PRIOS;
+  localparam CNT_W = KP_CNT_W;
+  localparam PROD_W = KP_CNT_W + KP_SLOPE_W;
+  localparam CNP_REC_W = KP_CNP_PORT_LSB + KP_PORT_W;
+  localparam CNP_FIFO_DEPTH = 4;
+  localparam PORT_LAST = NUM_PORTS - 1;
+  localparam [KP_PORT_W-1:0] PORT_MASK = PORT_LAST[KP_PORT_W-1:0];
+
+  // per-port event bits
+  localparam EV_UNKNOWN_QP = KP_PS_DROP_UNKNOWN_QP - KP_PS_DROP_UNKNOWN_QP;
+  localparam EV_ADMIT = KP_PS_ADMIT - KP_PS_DROP_UNKNOWN_QP;
+  localparam EV_ECN_MARK = KP_PS_ECN_MARK - KP_PS_DROP_UNKNOWN_QP;
+  localparam EV_QP_LIMIT_MARK = KP_PS_QP_LIMIT_MARK - KP_PS_DROP_UNKNOWN_QP;
+  localparam EV_CNP_REQ = KP_PS_CNP_REQ - KP_PS_DROP_UNKNOWN_QP;
+  localparam EV_CNP_DROP = KP_PS_CNP_DROP - KP_PS_DROP_UNKNOWN_QP;
+
+  input wire clk;
+  input wire rst_n;
+  input wire qc_he_valid_s2;
+  input wire [KP_QID_W-1:0] ad_qid_s2;
+  input wire [KP_QE_OCC_W-1:0] qc_occ_s2;
+  input wire ad_admit_s2;
+  input wire ad_force_s2;
+  input wire [CNT_W-1:0] ad_qdepth_s2;
+  input wire [NQ*CNT_W-1:0] cs_ecn_min;
+  input wire [NQ*CNT_W-1:0] cs_ecn_max;
+  input wire [NQ*KP_SLOPE_W-1:0] cs_ecn_slope;
+  input wire [CNT_W-1:0] cs_qp_ecn_min;
+  input wire [CNT_W-1:0] cs_qp_ecn_max;
+  input wire [KP_SLOPE_W-1:0] cs_qp_ecn_slope;
+  input wire qc_he_valid_s3;
+  input wire [KP_HE_W-1:0] qc_he_data_s3;
+  input wire qc_known_s3;
+  input wire [KP_QP_GEN_W-1:0] qc_gen_s3;
+  input wire [KP_PRIO_W-1:0] qc_qprio_s3;
+  input wire qc_cnp_ok_s3;
+  output wire ec_cnp_set_s3;
+  output reg ad_dec_valid;
+  output reg [KP_DEC_W-1:0] ad_dec_data;
+  output wire [KP_CNP_W-1:0] cnp_tdata;
+  output wire cnp_tvalid;
+  input wire cnp_tready;
+  output reg [NUM_PORTS*KP_AD_EV_W-1:0] ad_ev;
+  output wire ec_busy;
+
+  // stage 2: depth against min and max
+  wire [KP_QID_W-1:0] ec_qid_s2 = ad_qid_s2;
+  wire [CNT_W-1:0] ec_q_min_s2 = cs_ecn_min[ec_qid_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ec_q_max_s2 = cs_ecn_max[ec_qid_s2*CNT_W+:CNT_W];
+  wire [KP_SLOPE_W-1:0] ec_q_slope_s2 = cs_ecn_slope[ec_qid_s2*KP_SLOPE_W+:KP_SLOPE_W];
+
+  reg ec_admit_s3;
+  reg ec_force_s3;
+  reg ec_q_below_s3;
+  reg ec_q_above_s3;
+  reg [CNT_W-1:0] ec_q_diff_s3;
+  reg [KP_SLOPE_W-1:0] ec_q_slope_s3;
+  reg ec_qp_below_s3;
+  reg ec_qp_above_s3;
+  reg [CNT_W-1:0] ec_qp_diff_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ec_admit_s3 <= 1'b0;
+      ec_force_s3 <= 1'b0;
+    end else begin
+      ec_admit_s3 <= ad_admit_s2;
+      ec_force_s3 <= ad_force_s2;
+    end
+  end
+
+  wire ec_clk_s3;
+
+  kp_clock_gate u_gate_s3 (
+      .clk(clk),
+      .gate_en(qc_he_valid_s2),
+      .test_en(1'b0),
+      .gate_clk(ec_clk_s3)
+  );
+
+  always @(posedge ec_clk_s3) begin
+    ec_q_below_s3  <= (ad_qdepth_s2 < ec_q_min_s2);
+    ec_q_above_s3  <= (ad_qdepth_s2 > ec_q_max_s2);
+    ec_q_diff_s3   <= ad_qdepth_s2 - ec_q_min_s2;
+    ec_q_slope_s3  <= ec_q_slope_s2;
+    ec_qp_below_s3 <= (qc_occ_s2 < cs_qp_ecn_min);
+    ec_qp_above_s3 <= (qc_occ_s2 > cs_qp_ecn_max);
+    ec_qp_diff_s3  <= qc_occ_s2 - cs_qp_ecn_min;
+  end
+
+  // stage 3: draw and mark
+  wire [KP_PORT_W-1:0] ec_port_s3 = qc_he_data_s3[KP_HE_PORT_LSB+:KP_PORT_W] & PORT_MASK;
+  wire [1:0] ec_ecn_s3 = qc_he_data_s3[KP_HE_ECN_LSB+:2];
+  wire ec_ect_s3 = (ec_ecn_s3 == KP_ECN_ECT0) || (ec_ecn_s3 == KP_ECN_ECT1);
+  wire ec_cein_s3 = (ec_ecn_s3 == KP_ECN_CE);
+  wire ec_roce_s3 = qc_he_data_s3[KP_HE_ROCE];
+  wire ec_draws_s3 = qc_he_valid_s3 && ec_admit_s3 && ec_ect_s3;
+
+  wire [NUM_PORTS*KP_LFSR_W-1:0] ec_lfsr;
+  wire [KP_LFSR_W-1:0] ec_draw_s3 = ec_lfsr[ec_port_s3*KP_LFSR_W+:KP_LFSR_W];
+
+  genvar pt;
+  generate
+    for (pt = 0; pt < NUM_PORTS; pt = pt + 1) begin : g_lfsr
+      localparam [KP_LFSR_W-1:0] SEED = KP_LFSR_SEED ^ pt;
+      reg  [KP_LFSR_W-1:0] state;
+      wire [KP_LFSR_W-1:0] next = (state >> 1) ^ (state[0] ? KP_LFSR_POLY : {KP_LFSR_W{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state <= SEED;
+        end else if (ec_draws_s3 && (ec_port_s3 == pt)) begin
+          state <= next;
+        end
+      end
+
+      assign ec_lfsr[pt*KP_LFSR_W+:KP_LFSR_W] = state;
+    end
+  endgenerate
+
+  // the multiply has this stage to itself
+  wire [PROD_W-1:0] ec_q_prod_s3 = ec_q_diff_s3 * ec_q_slope_s3;
+  wire [PROD_W-1:0] ec_qp_prod_s3 = ec_qp_diff_s3 * cs_qp_ecn_slope;
+  wire [PROD_W-1:0] ec_draw_wide_s3 = {{(PROD_W - KP_LFSR_W) {1'b0}}, ec_draw_s3};
+  wire ec_q_judge_s3 = !ec_q_below_s3 && (ec_q_above_s3 || (ec_q_prod_s3 > ec_draw_wide_s3));
+  wire ec_qp_judge_s3 = qc_known_s3 && !ec_qp_below_s3 &&
+      (ec_qp_above_s3 || (ec_qp_prod_s3 > ec_draw_wide_s3));
+  wire ec_mark_s3 = ec_draws_s3 && (ec_q_judge_s3 || ec_qp_judge_s3 || ec_force_s3);
+
+  // cnp request
+  wire ec_fifo_ready;
+  wire ec_fifo_empty;
+  wire ec_cnp_want_s3 = qc_he_valid_s3 && ec_admit_s3 && qc_known_s3 && (ec_mark_s3 || ec_cein_s3) &&
+      qc_cnp_ok_s3;
+  wire ec_cnp_push_s3 = ec_cnp_want_s3 && ec_fifo_ready;
+  wire ec_cnp_drop_s3 = ec_cnp_want_s3 && !ec_fifo_ready;
+  wire [CNP_REC_W-1:0] ec_cnp_rec_s3 = {ec_port_s3, qc_he_data_s3[KP_HE_QPN_LSB+:KP_QPN_W]};
+  wire [CNP_REC_W-1:0] ec_cnp_head;
+  // the count and full flag are watched by the checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire [$clog2(CNP_FIFO_DEPTH):0] ec_fifo_count;
+  wire ec_fifo_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ec_cnp_set_s3 = ec_cnp_push_s3;
+
+  kp_fifo #(
+      .WIDTH(CNP_REC_W),
+      .DEPTH(CNP_FIFO_DEPTH)
+  ) u_cnp_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(ec_cnp_push_s3),
+      .wr_ready(ec_fifo_ready),
+      .wr_data(ec_cnp_rec_s3),
+      .rd_valid(cnp_tvalid),
+      .rd_ready(cnp_tready),
+      .rd_data(ec_cnp_head),
+      .count(ec_fifo_count),
+      .full(ec_fifo_full),
+      .empty(ec_fifo_empty)
+  );
+
+  assign cnp_tdata = {{(KP_CNP_W - CNP_REC_W) {1'b0}}, ec_cnp_head};
+
+  // decision record
+  reg [KP_DEC_W-1:0] ec_dec_s3;
+  wire ec_roce_known_s3 = ec_roce_s3 && qc_known_s3;
+
+  always @(*) begin
+    ec_dec_s3 = {KP_DEC_W{1'b0}};
+    ec_dec_s3[KP_DEC_PORT_LSB+:KP_PORT_W] = qc_he_data_s3[KP_HE_PORT_LSB+:KP_PORT_W];
+    ec_dec_s3[KP_DEC_ADMIT] = ec_admit_s3;
+    ec_dec_s3[KP_DEC_QPRIO_LSB+:KP_PRIO_W] = qc_qprio_s3;
+    ec_dec_s3[KP_DEC_APRIO_LSB+:KP_PRIO_W] = qc_he_data_s3[KP_HE_PRIO_LSB+:KP_PRIO_W];
+    ec_dec_s3[KP_DEC_CELLS_LSB+:KP_PKT_CELLS_W] = qc_he_data_s3[KP_HE_CELLS_LSB+:KP_PKT_CELLS_W];
+    ec_dec_s3[KP_DEC_ROCE] = ec_roce_s3;
+    if (ec_roce_s3) begin
+      ec_dec_s3[KP_DEC_QPN_LSB+:KP_QPN_W] = qc_he_data_s3[KP_HE_QPN_LSB+:KP_QPN_W];
+      ec_dec_s3[KP_DEC_OPCODE_LSB+:8] = qc_he_data_s3[KP_HE_OPCODE_LSB+:8];
+      ec_dec_s3[KP_DEC_PSN_LSB+:24] = qc_he_data_s3[KP_HE_PSN_LSB+:24];
+    end
+    if (ec_roce_known_s3) begin
+      ec_dec_s3[KP_DEC_GEN_LSB+:KP_QP_GEN_W] = qc_gen_s3;
+    end
+    ec_dec_s3[KP_DEC_CEIN] = ec_cein_s3;
+    ec_dec_s3[KP_DEC_MARK] = ec_mark_s3;
+    ec_dec_s3[KP_DEC_IPV_LSB+:2] = qc_he_data_s3[KP_HE_IPV_LSB+:2];
+    ec_dec_s3[KP_DEC_L3OFF_LSB+:KP_L3OFF_W] = qc_he_data_s3[KP_HE_L3OFF_LSB+:KP_L3OFF_W];
+    ec_dec_s3[KP_DEC_QPCHG] = ec_admit_s3 && ec_roce_known_s3;
+  end
+
+  // per-port events
+  reg [KP_AD_EV_W-1:0] ec_ev_s3;
+
+  always @(*) begin
+    ec_ev_s3 = {KP_AD_EV_W{1'b0}};
+    ec_ev_s3[EV_UNKNOWN_QP] = ec_roce_s3 && !qc_known_s3;
+    ec_ev_s3[EV_ADMIT] = ec_admit_s3;
+    ec_ev_s3[EV_ECN_MARK] = ec_mark_s3;
+    ec_ev_s3[EV_QP_LIMIT_MARK] = ec_force_s3;
+    ec_ev_s3[EV_CNP_REQ] = ec_cnp_push_s3;
+    ec_ev_s3[EV_CNP_DROP] = ec_cnp_drop_s3;
+  end
+
+  wire ec_clk_s4;
+
+  kp_clock_gate u_gate_s4 (
+      .clk(clk),
+      .gate_en(qc_he_valid_s3),
+      .test_en(1'b0),
+      .gate_clk(ec_clk_s4)
+  );
+
+  always @(posedge ec_clk_s4) begin
+    ad_dec_data <= ec_dec_s3;
+  end
+
+  integer p;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_dec_valid <= 1'b0;
+      ad_ev <= {(NUM_PORTS * KP_AD_EV_W) {1'b0}};
+    end else begin
+      ad_dec_valid <= qc_he_valid_s3;
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        ad_ev[p*KP_AD_EV_W+:KP_AD_EV_W] <= (qc_he_valid_s3 && (ec_port_s3 == p[KP_PORT_W-1:0])) ?
+            ec_ev_s3 : {KP_AD_EV_W{1'b0}};
+      end
+    end
+  end
+
+  assign ec_busy = qc_he_valid_s3 || ad_dec_valid || !ec_fifo_empty;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/kp_qpctx/kp_qpctx.v
