@@ -1,0 +1,2 @@
+rtl/kp_parser/kp_parser_hdr.v
+rtl/kp_parser/kp_parser.v
