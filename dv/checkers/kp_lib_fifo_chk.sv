@@ -1,0 +1,75 @@
+module kp_lib_fifo_chk #(
+    parameter int DEPTH = 4
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   wr_valid,
+    input logic                   wr_ready,
+    input logic                   rd_valid,
+    input logic                   rd_ready,
+    input logic [$clog2(DEPTH):0] count,
+    input logic                   full,
+    input logic                   empty
+);
+
+  localparam int COUNT_WIDTH = $clog2(DEPTH) + 1;
+  localparam logic [COUNT_WIDTH-1:0] COUNT_FULL = COUNT_WIDTH'(DEPTH);
+
+  logic push;
+  logic pop;
+
+  assign push = wr_valid && wr_ready;
+  assign pop  = rd_valid && rd_ready;
+
+  // no write when full
+  a_no_write_full :
+  assert property (@(posedge clk) disable iff (!rst_n) full |-> !wr_ready);
+
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
+
+  // no read when empty
+  a_no_read_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) empty |-> !rd_valid);
+
+  a_no_pop_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
+
+  // count in range
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_FULL);
+
+  a_full_count :
+  assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_FULL));
+
+  a_empty_count :
+  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0));
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |=> count == $past(
+      count
+  ) + 1'b1);
+
+  a_count_step_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && !push |=> count == $past(
+      count
+  ) - 1'b1);
+
+  a_count_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) push == pop |=> count == $past(count));
+
+endmodule
+
+bind kp_fifo kp_lib_fifo_chk #(
+    .DEPTH(DEPTH)
+) u_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .wr_valid(wr_valid),
+    .wr_ready(wr_ready),
+    .rd_valid(rd_valid),
+    .rd_ready(rd_ready),
+    .count   (count),
+    .full    (full),
+    .empty   (empty)
+);
