@@ -1,0 +1,163 @@
+module kp_csr_drop (
+    clk,
+    rst_n,
+    ad_drop_valid,
+    ad_drop_qid,
+    ad_drop_reason,
+    rd_req,
+    rd_qid,
+    rd_reason,
+    rd_grant,
+    rd_data_valid,
+    rd_data,
+    drop_busy
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "kp_params.vh"
+  `include "kp_records.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam STAT_W = 64;
+  localparam ADDR_W = KP_QID_W + 2;
+  localparam DEPTH = 1 << ADDR_W;
+  localparam EVENT_DEPTH = 4;
+  localparam COUNT_W = $clog2(EVENT_DEPTH) + 1;
+  localparam [COUNT_W-1:0] READ_ROOM = EVENT_DEPTH - 2;
+  localparam [ADDR_W-1:0] LAST_ADDR = DEPTH - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ad_drop_valid;
+  input wire [KP_QID_W-1:0] ad_drop_qid;
+  input wire [1:0] ad_drop_reason;
+  input wire rd_req;
+  input wire [KP_QID_W-1:0] rd_qid;
+  input wire [1:0] rd_reason;
+  output wire rd_grant;
+  output wire rd_data_valid;
+  output wire [STAT_W-1:0] rd_data;
+  output wire drop_busy;
+
+  // counter clear after reset, one entry per cycle
+  reg clear_q;
+  reg [ADDR_W-1:0] clear_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b1;
+      clear_addr_q <= {ADDR_W{1'b0}};
+    end else if (clear_q) begin
+      clear_addr_q <= clear_addr_q + 1'b1;
+      if (clear_addr_q == LAST_ADDR) begin
+        clear_q <= 1'b0;
+      end
+    end
+  end
+
+  // event queue
+  wire event_valid;
+  wire [ADDR_W-1:0] event_addr;
+  wire [COUNT_W-1:0] event_count;
+  // the queue never fills, which the checker asserts from these flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire event_in_ready;
+  wire event_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire event_empty;
+
+  // a register read takes the port only while the queue has room for two more events,
+  // so an event is never refused
+  assign rd_grant = rd_req && !clear_q && (event_count <= READ_ROOM);
+  wire event_pop = event_valid && !clear_q && !rd_grant;
+
+  kp_fifo #(
+      .WIDTH(ADDR_W),
+      .DEPTH(EVENT_DEPTH)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(ad_drop_valid),
+      .wr_ready(event_in_ready),
+      .wr_data({ad_drop_qid, ad_drop_reason}),
+      .rd_valid(event_valid),
+      .rd_ready(event_pop),
+      .rd_data(event_addr),
+      .count(event_count),
+      .full(event_full),
+      .empty(event_empty)
+  );
+
+  // read stage
+  wire ram_rd_en = event_pop || rd_grant;
+  wire [ADDR_W-1:0] ram_rd_addr = rd_grant ? {rd_qid, rd_reason} : event_addr;
+  wire [STAT_W-1:0] ram_rd_data;
+
+  reg op_valid_s1;
+  reg op_event_s1;
+  reg [ADDR_W-1:0] op_addr_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_s1 <= 1'b0;
+      op_event_s1 <= 1'b0;
+      op_addr_s1  <= {ADDR_W{1'b0}};
+    end else begin
+      op_valid_s1 <= ram_rd_en;
+      op_event_s1 <= event_pop;
+      if (ram_rd_en) begin
+        op_addr_s1 <= ram_rd_addr;
+      end
+    end
+  end
+
+  // the write of the previous cycle is not in the read data, so it is forwarded
+  reg last_wr_valid_q;
+  reg [ADDR_W-1:0] last_wr_addr_q;
+  reg [STAT_W-1:0] last_wr_data_q;
+
+  wire forward_s1 = last_wr_valid_q && (last_wr_addr_q == op_addr_s1);
+  wire [STAT_W-1:0] count_s1 = forward_s1 ? last_wr_data_q : ram_rd_data;
+  wire inc_s1 = op_valid_s1 && op_event_s1;
+  wire [STAT_W-1:0] sum_s1 = count_s1 + 1'b1;
+
+  wire ram_wr_en = clear_q || inc_s1;
+  wire [ADDR_W-1:0] ram_wr_addr = clear_q ? clear_addr_q : op_addr_s1;
+  wire [STAT_W-1:0] ram_wr_data = clear_q ? {STAT_W{1'b0}} : sum_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_wr_valid_q <= 1'b0;
+      last_wr_addr_q  <= {ADDR_W{1'b0}};
+    end else begin
+      last_wr_valid_q <= ram_wr_en;
+      if (ram_wr_en) begin
+        last_wr_addr_q <= ram_wr_addr;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ram_wr_en) begin
+      last_wr_data_q <= ram_wr_data;
+    end
+  end
+
+  kp_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(STAT_W)
+  ) u_ram (
+      .clk(clk),
+      .wr_en(ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en(ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  assign rd_data_valid = op_valid_s1 && !op_event_s1;
+  assign rd_data = count_s1;
+  assign drop_busy = clear_q || !event_empty || op_valid_s1;
+
+endmodule
