@@ -1,0 +1,151 @@
+module kp_buf_out (
+    clk,
+    rst_n,
+    bf_rd_fire,
+    bf_rd_bank,
+    bf_rd_side,
+    bf_bank_rdata,
+    bf_out_valid,
+    bf_out_data,
+    bf_out_side,
+    bf_out_ecc_err,
+    bf_ev_ecc_corr,
+    bf_ev_ecc_uncorr,
+    bf_out_busy
+);
+
+  `include "kp_params.vh"
+  `include "kp_records.vh"
+
+  localparam LANE_W = 64;
+  localparam CODE_W = 72;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire bf_rd_fire;
+  input wire [KP_BANK_W-1:0] bf_rd_bank;
+  input wire [KP_RS_W-1:0] bf_rd_side;
+  input wire [KP_BANKS*KP_BANK_WORD_W-1:0] bf_bank_rdata;
+
+  output wire bf_out_valid;
+  output wire [KP_CELL_W-1:0] bf_out_data;
+  output wire [KP_RS_W-1:0] bf_out_side;
+  output wire bf_out_ecc_err;
+  output wire bf_ev_ecc_corr;
+  output wire bf_ev_ecc_uncorr;
+  output wire bf_out_busy;
+
+  // bank access cycle
+  reg bf_valid_s1;
+  reg [KP_BANK_W-1:0] bf_bank_s1;
+  reg [KP_RS_W-1:0] bf_side_s1;
+  wire bf_gclk_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_valid_s1 <= 1'b0;
+      bf_bank_s1  <= {KP_BANK_W{1'b0}};
+    end else begin
+      bf_valid_s1 <= bf_rd_fire;
+      if (bf_rd_fire) begin
+        bf_bank_s1 <= bf_rd_bank;
+      end
+    end
+  end
+
+  kp_clock_gate u_gate_s1 (
+      .clk(clk),
+      .gate_en(bf_rd_fire),
+      .test_en(1'b0),
+      .gate_clk(bf_gclk_s1)
+  );
+
+  always @(posedge bf_gclk_s1) begin
+    bf_side_s1 <= bf_rd_side;
+  end
+
+  // bank select
+  reg bf_valid_s2;
+  reg [KP_BANK_WORD_W-1:0] bf_code_s2;
+  reg [KP_RS_W-1:0] bf_side_s2;
+  wire bf_gclk_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_valid_s2 <= 1'b0;
+    end else begin
+      bf_valid_s2 <= bf_valid_s1;
+    end
+  end
+
+  kp_clock_gate u_gate_s2 (
+      .clk(clk),
+      .gate_en(bf_valid_s1),
+      .test_en(1'b0),
+      .gate_clk(bf_gclk_s2)
+  );
+
+  always @(posedge bf_gclk_s2) begin
+    bf_code_s2 <= bf_bank_rdata[bf_bank_s1*KP_BANK_WORD_W+:KP_BANK_WORD_W];
+    bf_side_s2 <= bf_side_s1;
+  end
+
+  // lane decode
+  wire [KP_CELL_W-1:0] bf_data_s2;
+  wire [KP_ECC_LANES-1:0] bf_single_s2;
+  wire [KP_ECC_LANES-1:0] bf_double_s2;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < KP_ECC_LANES; lane = lane + 1) begin : g_dec
+      kp_secded_dec u_dec (
+          .code_in(bf_code_s2[lane*CODE_W+:CODE_W]),
+          .data_out(bf_data_s2[lane*LANE_W+:LANE_W]),
+          .err_single(bf_single_s2[lane]),
+          .err_double(bf_double_s2[lane])
+      );
+    end
+  endgenerate
+
+  // output register
+  reg bf_valid_s3;
+  reg bf_corr_s3;
+  reg bf_uncorr_s3;
+  reg [KP_CELL_W-1:0] bf_data_s3;
+  reg [KP_RS_W-1:0] bf_side_s3;
+  wire bf_gclk_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_valid_s3  <= 1'b0;
+      bf_corr_s3   <= 1'b0;
+      bf_uncorr_s3 <= 1'b0;
+    end else begin
+      bf_valid_s3  <= bf_valid_s2;
+      bf_corr_s3   <= bf_valid_s2 && (|bf_single_s2);
+      bf_uncorr_s3 <= bf_valid_s2 && (|bf_double_s2);
+    end
+  end
+
+  kp_clock_gate u_gate_s3 (
+      .clk(clk),
+      .gate_en(bf_valid_s2),
+      .test_en(1'b0),
+      .gate_clk(bf_gclk_s3)
+  );
+
+  always @(posedge bf_gclk_s3) begin
+    bf_data_s3 <= bf_data_s2;
+    bf_side_s3 <= bf_side_s2;
+  end
+
+  assign bf_out_valid = bf_valid_s3;
+  assign bf_out_data = bf_data_s3;
+  assign bf_out_side = bf_side_s3;
+  assign bf_out_ecc_err = bf_uncorr_s3;
+  assign bf_ev_ecc_corr = bf_corr_s3;
+  assign bf_ev_ecc_uncorr = bf_uncorr_s3;
+  assign bf_out_busy = bf_valid_s1 || bf_valid_s2 || bf_valid_s3;
+
+endmodule
