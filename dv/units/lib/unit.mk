@@ -1,0 +1,61 @@
+# library unit tests
+# the library checkers are added here unless the shared checker list has them
+LIB_SOURCES := rtl/lib/lib.f \
+  $(filter-out $(file < $(CHECKERS)),$(sort $(wildcard dv/checkers/kp_lib_*_chk.sv)))
+
+TESTS += lib_fifo_d2 lib_fifo_d4 lib_fifo_d8
+lib_fifo_d2.TOP := kp_fifo
+lib_fifo_d2.SOURCES := $(LIB_SOURCES)
+lib_fifo_d2.MODULE := test_fifo
+lib_fifo_d2.PARAMS := WIDTH=8 DEPTH=2
+lib_fifo_d4.TOP := kp_fifo
+lib_fifo_d4.SOURCES := $(LIB_SOURCES)
+lib_fifo_d4.MODULE := test_fifo
+lib_fifo_d4.PARAMS := WIDTH=16 DEPTH=4
+lib_fifo_d8.TOP := kp_fifo
+lib_fifo_d8.SOURCES := $(LIB_SOURCES)
+lib_fifo_d8.MODULE := test_fifo
+lib_fifo_d8.PARAMS := WIDTH=9 DEPTH=8
+
+TESTS += lib_skid
+lib_skid.TOP := kp_skid
+lib_skid.SOURCES := $(LIB_SOURCES)
+lib_skid.MODULE := test_skid
+lib_skid.PARAMS := WIDTH=24
+
+TESTS += lib_secded_enc lib_secded_dec
+lib_secded_enc.TOP := kp_secded_enc
+lib_secded_enc.SOURCES := $(LIB_SOURCES)
+lib_secded_enc.MODULE := test_secded_enc
+lib_secded_dec.TOP := kp_secded_dec
+lib_secded_dec.SOURCES := $(LIB_SOURCES)
+lib_secded_dec.MODULE := test_secded_dec
+
+TESTS += lib_ram_sp_64x16 lib_ram_sp_2048x72
+lib_ram_sp_64x16.TOP := kp_ram_sp
+lib_ram_sp_64x16.SOURCES := $(LIB_SOURCES)
+lib_ram_sp_64x16.MODULE := test_ram_sp
+lib_ram_sp_64x16.PARAMS := DEPTH=64 WIDTH=16 WAKE_CYCLES=4
+lib_ram_sp_2048x72.TOP := kp_ram_sp
+lib_ram_sp_2048x72.SOURCES := $(LIB_SOURCES)
+lib_ram_sp_2048x72.MODULE := test_ram_sp
+lib_ram_sp_2048x72.PARAMS := DEPTH=2048 WIDTH=72 WAKE_CYCLES=3
+
+TESTS += lib_ram_1r1w_32x16 lib_ram_1r1w_256x64
+lib_ram_1r1w_32x16.TOP := kp_ram_1r1w
+lib_ram_1r1w_32x16.SOURCES := $(LIB_SOURCES)
+lib_ram_1r1w_32x16.MODULE := test_ram_1r1w
+lib_ram_1r1w_32x16.PARAMS := DEPTH=32 WIDTH=16
+lib_ram_1r1w_256x64.TOP := kp_ram_1r1w
+lib_ram_1r1w_256x64.SOURCES := $(LIB_SOURCES)
+lib_ram_1r1w_256x64.MODULE := test_ram_1r1w
+lib_ram_1r1w_256x64.PARAMS := DEPTH=256 WIDTH=64
+
+TESTS += lib_clock_gate lib_reset_sync
+lib_clock_gate.TOP := kp_clock_gate
+lib_clock_gate.SOURCES := $(LIB_SOURCES)
+lib_clock_gate.MODULE := test_clock_gate
+lib_reset_sync.TOP := kp_reset_sync
+lib_reset_sync.SOURCES := $(LIB_SOURCES)
+lib_reset_sync.MODULE := test_reset_sync
+lib_reset_sync.PARAMS := STAGES=3
