@@ -20,6 +20,13 @@ VERILATOR_BUILD_FLAGS := --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop
   --assert --timing --timescale $(SIM_TIMESCALE) -Wno-fatal --x-assign unique --x-initial unique
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
+# Models share Verilator's runtime objects through ccache where it is installed.
+# One empty model is built first so that the others find the runtime in the cache.
+HAVE_CCACHE := $(if $(shell command -v ccache),yes)
+VERILATOR_MAKE_FLAGS := $(if $(HAVE_CCACHE),OBJCACHE=ccache)
+VERILATOR_PRIME := $(if $(HAVE_CCACHE),$(BUILD)/verilator-runtime/obj/Vtop)
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+
 # the same top, parameters and sources share one model, built under the first such test
 define sim_test
 
@@ -36,13 +43,13 @@ $(BUILD)/$(1)/verilator/config: FORCE | sim-tools
 	@{ echo '$$(VERILATOR_BUILD_FLAGS) $$(call sim_design_args,$(1))'; verilator --version; cocotb-config --version; } > $$@.new
 	@if cmp -s $$@.new $$@; then rm $$@.new; else mv $$@.new $$@; fi
 
-$(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV)
+$(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV) $(VERILATOR_PRIME)
 	@echo "build  $(1)  verilator"
 	@mkdir -p $$(@D) && . $(COCOTB_ENV) && \
 	verilator $$(VERILATOR_BUILD_FLAGS) -Mdir $$(@D) $$(call sim_design_args,$(1)) \
 	  -LDFLAGS "-Wl,-rpath,$$$$COCOTB_LIB_DIR -L$$$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
 	  $$$$COCOTB_SHARE/lib/verilator/verilator.cpp > $(BUILD)/$(1)/verilator/build.log 2>&1 && \
-	$$(MAKE) -s -C $$(@D) -f Vtop.mk >> $(BUILD)/$(1)/verilator/build.log 2>&1 && \
+	$$(MAKE) -s -C $$(@D) -f Vtop.mk $$(VERILATOR_MAKE_FLAGS) >> $(BUILD)/$(1)/verilator/build.log 2>&1 && touch $$@ && \
 	{ echo '$$@:' $$$$(sed -e 's/^[^:]*://' $$(@D)/Vtop__ver.d); sed -e 's/^[^:]*://' $$(@D)/Vtop__ver.d | tr ' ' '\n' | sed -e '/^$$$$/d' -e 's/$$$$/:/'; } > $(BUILD)/$(1)/verilator/deps.mk || \
 	{ rm -f $$@; echo "build  $(1)  verilator  failed, see $(BUILD)/$(1)/verilator/build.log"; }
 
@@ -87,6 +94,16 @@ test-$(1): $$($(1).RUN_TARGETS)
 endef
 
 $(foreach test,$(ALL_TESTS),$(eval $(call sim_test,$(test))))
+
+$(BUILD)/verilator-runtime/obj/Vtop: | $(COCOTB_ENV)
+	@mkdir -p $(@D)
+	@echo 'module kp_runtime; endmodule' > $(@D)/../kp_runtime.v
+	@. $(COCOTB_ENV) && \
+	verilator $(VERILATOR_BUILD_FLAGS) -Mdir $(@D) --top kp_runtime $(@D)/../kp_runtime.v \
+	  -LDFLAGS "-Wl,-rpath,$$COCOTB_LIB_DIR -L$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
+	  $$COCOTB_SHARE/lib/verilator/verilator.cpp > $(@D)/../build.log 2>&1 && \
+	$(MAKE) -s -C $(@D) -f Vtop.mk $(VERILATOR_MAKE_FLAGS) >> $(@D)/../build.log 2>&1 || \
+	echo "build  runtime  verilator  failed, see $(@D)/../build.log"
 
 .PHONY: sim-tools
 sim-tools:
