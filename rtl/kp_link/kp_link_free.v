@@ -1,0 +1,202 @@
+module kp_link_free (
+    clk,
+    rst_n,
+    fl_sleep,
+    fl_bank_awake,
+    fl_pop,
+    fl_push0_valid,
+    fl_push0_row,
+    fl_push1_valid,
+    fl_push1_row,
+    fl_avail,
+    fl_head,
+    fl_push1_room,
+    fl_live,
+    fl_free_nz,
+    fl_parity_err,
+    fl_busy
+);
+
+  parameter ROWS = 2048;
+  parameter PUSH_DEPTH = 4;
+
+  localparam ROW_W = $clog2(ROWS);
+  localparam CNT_W = ROW_W + 1;
+  localparam HEAD_DEPTH = 2;
+  localparam HC_W = 2;
+  localparam PC_W = $clog2(PUSH_DEPTH + 1);
+  localparam PI_W = $clog2(PUSH_DEPTH);
+  localparam RAM_W = ROW_W + 1;
+  localparam [31:0] ROWS_32 = ROWS;
+  localparam [31:0] PUSH_ROOM_32 = PUSH_DEPTH - 2;
+  localparam [CNT_W-1:0] ROWS_CNT = ROWS_32[CNT_W-1:0];
+  localparam [HC_W-1:0] HEAD_FULL = 2'd2;
+  localparam [PC_W-1:0] PUSH_ROOM = PUSH_ROOM_32[PC_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire fl_sleep;
+  input wire fl_bank_awake;
+  input wire fl_pop;
+  input wire fl_push0_valid;
+  input wire [ROW_W-1:0] fl_push0_row;
+  input wire fl_push1_valid;
+  input wire [ROW_W-1:0] fl_push1_row;
+  output wire fl_avail;
+  output wire [ROW_W-1:0] fl_head;
+  output wire fl_push1_room;
+  output wire fl_live;
+  output wire fl_free_nz;
+  output wire fl_parity_err;
+  output wire fl_busy;
+
+  // head cache, push buffer, ram stack and bump pointer
+  reg [ROW_W-1:0] head_q[0:HEAD_DEPTH-1];
+  reg [HC_W-1:0] head_count_q;
+  reg [ROW_W-1:0] push_q[0:PUSH_DEPTH-1];
+  reg [PC_W-1:0] push_count_q;
+  reg [CNT_W-1:0] stack_count_q;
+  reg [CNT_W-1:0] bump_q;
+  reg read_pending_q;
+  reg [CNT_W-1:0] alloc_q;
+  reg room_q;
+  reg parity_err_q;
+
+  wire [RAM_W-1:0] ram_rdata;
+  wire ram_awake;
+  wire access_ok = fl_bank_awake && ram_awake;
+
+  // head cache refill
+  wire [HC_W-1:0] head_after_pop = head_count_q - {{(HC_W - 1) {1'b0}}, fl_pop};
+  wire head_room = head_after_pop != HEAD_FULL;
+  wire push_nonempty = push_count_q != {PC_W{1'b0}};
+  wire bump_left = bump_q != ROWS_CNT;
+  wire take_read = read_pending_q;
+  wire take_push = !take_read && push_nonempty && head_room;
+  wire take_bump = !take_read && !push_nonempty && bump_left && head_room;
+  wire insert = take_read || take_push || take_bump;
+  wire [HC_W-1:0] head_next_count = head_after_pop + {{(HC_W - 1) {1'b0}}, insert};
+
+  reg [ROW_W-1:0] insert_row;
+  always @(*) begin
+    if (take_read) begin
+      insert_row = ram_rdata[ROW_W-1:0];
+    end else if (take_push) begin
+      insert_row = push_q[0];
+    end else begin
+      insert_row = bump_q[ROW_W-1:0];
+    end
+  end
+
+  // ram port: spill the push buffer, else refill from the stack
+  wire spill_index = take_push;
+  wire [PC_W-1:0] spill_need = take_push ? 2 : 1;
+  wire ram_write = access_ok && (push_count_q >= spill_need);
+  wire ram_read = access_ok && !push_nonempty && !bump_left && !ram_write
+                  && (stack_count_q != {CNT_W{1'b0}}) && (head_next_count != HEAD_FULL);
+  wire [ROW_W-1:0] spill_row = spill_index ? push_q[1] : push_q[0];
+  wire [ROW_W-1:0] ram_addr = ram_write ? stack_count_q[ROW_W-1:0] : stack_count_q[ROW_W-1:0] - 1'b1;
+
+  kp_ram_sp #(
+      .DEPTH(ROWS),
+      .WIDTH(RAM_W),
+      .WAKE_CYCLES(4)
+  ) u_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ram_en(ram_write || ram_read),
+      .ram_we(ram_write),
+      .ram_addr(ram_addr),
+      .ram_wdata({^spill_row, spill_row}),
+      .ram_rdata(ram_rdata),
+      .ram_sleep(fl_sleep),
+      .ram_awake(ram_awake)
+  );
+
+  // push buffer next state
+  wire [1:0] push_drain = {1'b0, take_push} + {1'b0, ram_write};
+  wire [1:0] push_in = {1'b0, fl_push0_valid} + {1'b0, fl_push1_valid};
+  wire [PC_W-1:0] push_kept = push_count_q - push_drain;
+  wire [PC_W-1:0] push_next_count = push_kept + push_in;
+
+  wire [PI_W-1:0] push_slot0 = push_kept[PI_W-1:0];
+  wire [PI_W-1:0] push_slot1 = push_slot0 + {{(PI_W - 1) {1'b0}}, fl_push0_valid};
+
+  integer i;
+  always @(posedge clk) begin
+    for (i = 0; i < PUSH_DEPTH - 1; i = i + 1) begin
+      if (push_drain == 2'd1) begin
+        push_q[i] <= push_q[i+1];
+      end
+    end
+    for (i = 0; i < PUSH_DEPTH - 2; i = i + 1) begin
+      if (push_drain == 2'd2) begin
+        push_q[i] <= push_q[i+2];
+      end
+    end
+    if (fl_push0_valid) begin
+      push_q[push_slot0] <= fl_push0_row;
+    end
+    if (fl_push1_valid) begin
+      push_q[push_slot1] <= fl_push1_row;
+    end
+  end
+
+  // head cache next state
+  always @(posedge clk) begin
+    if (fl_pop) begin
+      head_q[0] <= head_q[1];
+    end
+    if (insert) begin
+      head_q[head_after_pop[0]] <= insert_row;
+    end
+  end
+
+  // counters; a bank with no allocated cell restarts its list when put to sleep
+  wire [CNT_W-1:0] release_count = {{(CNT_W - 1) {1'b0}}, fl_push0_valid}
+                                 + {{(CNT_W - 1) {1'b0}}, fl_push1_valid};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_count_q <= {HC_W{1'b0}};
+      push_count_q <= {PC_W{1'b0}};
+      stack_count_q <= {CNT_W{1'b0}};
+      bump_q <= {CNT_W{1'b0}};
+      read_pending_q <= 1'b0;
+      alloc_q <= {CNT_W{1'b0}};
+      room_q <= 1'b1;
+      parity_err_q <= 1'b0;
+    end else if (fl_sleep) begin
+      head_count_q <= {HC_W{1'b0}};
+      push_count_q <= {PC_W{1'b0}};
+      stack_count_q <= {CNT_W{1'b0}};
+      bump_q <= {CNT_W{1'b0}};
+      read_pending_q <= 1'b0;
+      room_q <= 1'b1;
+      parity_err_q <= 1'b0;
+    end else begin
+      head_count_q <= head_next_count;
+      push_count_q <= push_next_count;
+      if (ram_write) begin
+        stack_count_q <= stack_count_q + 1'b1;
+      end else if (ram_read) begin
+        stack_count_q <= stack_count_q - 1'b1;
+      end
+      if (take_bump) begin
+        bump_q <= bump_q + 1'b1;
+      end
+      read_pending_q <= ram_read;
+      alloc_q <= alloc_q + {{(CNT_W - 1) {1'b0}}, fl_pop} - release_count;
+      room_q <= push_next_count <= PUSH_ROOM;
+      parity_err_q <= read_pending_q && ^ram_rdata;
+    end
+  end
+
+  assign fl_avail = head_count_q != {HC_W{1'b0}};
+  assign fl_head = head_q[0];
+  assign fl_push1_room = room_q;
+  assign fl_live = alloc_q != {CNT_W{1'b0}};
+  assign fl_free_nz = alloc_q != ROWS_CNT;
+  assign fl_parity_err = parity_err_q;
+  assign fl_busy = push_nonempty || read_pending_q;
+
+endmodule

@@ -1,0 +1,169 @@
+module kp_link_lram (
+    clk,
+    rst_n,
+    lr_sleep,
+    lr_bank_awake,
+    lr_walk_en,
+    lr_walk_row,
+    lr_walk_data,
+    lr_wr_en,
+    lr_wr_row,
+    lr_wr_data,
+    lr_roll_en,
+    lr_roll_row,
+    lr_roll_grant,
+    lr_roll_data,
+    lr_full,
+    lr_parity_err,
+    lr_busy
+);
+
+  parameter ROWS = 2048;
+  parameter CELL_W = 14;
+  parameter BUF_DEPTH = 4;
+
+  localparam ROW_W = $clog2(ROWS);
+  localparam BC_W = $clog2(BUF_DEPTH + 1);
+  localparam BI_W = $clog2(BUF_DEPTH);
+  localparam RAM_W = CELL_W + 1;
+  localparam [31:0] BUF_FULL_32 = BUF_DEPTH;
+  localparam [BC_W-1:0] BUF_FULL = BUF_FULL_32[BC_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire lr_sleep;
+  input wire lr_bank_awake;
+  input wire lr_walk_en;
+  input wire [ROW_W-1:0] lr_walk_row;
+  output wire [CELL_W-1:0] lr_walk_data;
+  input wire lr_wr_en;
+  input wire [ROW_W-1:0] lr_wr_row;
+  input wire [CELL_W-1:0] lr_wr_data;
+  input wire lr_roll_en;
+  input wire [ROW_W-1:0] lr_roll_row;
+  output wire lr_roll_grant;
+  output wire [CELL_W-1:0] lr_roll_data;
+  output wire lr_full;
+  output wire lr_parity_err;
+  output wire lr_busy;
+
+  // write buffer, oldest entry first
+  reg [ROW_W-1:0] buf_row_q[0:BUF_DEPTH-1];
+  reg [CELL_W-1:0] buf_data_q[0:BUF_DEPTH-1];
+  reg [BC_W-1:0] buf_count_q;
+  reg full_q;
+
+  reg walk_fwd_q;
+  reg [CELL_W-1:0] walk_fwd_data_q;
+  reg roll_fwd_q;
+  reg [CELL_W-1:0] roll_fwd_data_q;
+  reg check_q;
+  reg parity_err_q;
+
+  wire [RAM_W-1:0] ram_rdata;
+  wire ram_awake;
+  wire access_ok = lr_bank_awake && ram_awake;
+
+  // forwarding, youngest match wins
+  reg walk_hit;
+  reg [CELL_W-1:0] walk_hit_data;
+  reg roll_hit;
+  reg [CELL_W-1:0] roll_hit_data;
+  integer i;
+  always @(*) begin
+    walk_hit = 1'b0;
+    walk_hit_data = buf_data_q[0];
+    roll_hit = 1'b0;
+    roll_hit_data = buf_data_q[0];
+    for (i = 0; i < BUF_DEPTH; i = i + 1) begin
+      if (i < buf_count_q && buf_row_q[i] == lr_walk_row) begin
+        walk_hit = 1'b1;
+        walk_hit_data = buf_data_q[i];
+      end
+      if (i < buf_count_q && buf_row_q[i] == lr_roll_row) begin
+        roll_hit = 1'b1;
+        roll_hit_data = buf_data_q[i];
+      end
+    end
+  end
+
+  // port order: walker, a full buffer, rollback, buffered write
+  wire buf_nonempty = buf_count_q != {BC_W{1'b0}};
+  wire walk_ram = lr_walk_en && !walk_hit;
+  wire roll_served = lr_roll_en && !lr_walk_en && (roll_hit || (access_ok && !full_q));
+  wire roll_ram = roll_served && !roll_hit;
+  wire drain = access_ok && buf_nonempty && !walk_ram && !roll_ram;
+  wire ram_read = walk_ram || roll_ram;
+  wire [ROW_W-1:0] read_row = lr_walk_en ? lr_walk_row : lr_roll_row;
+
+  kp_ram_sp #(
+      .DEPTH(ROWS),
+      .WIDTH(RAM_W),
+      .WAKE_CYCLES(4)
+  ) u_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ram_en(ram_read || drain),
+      .ram_we(drain),
+      .ram_addr(drain ? buf_row_q[0] : read_row),
+      .ram_wdata({^buf_data_q[0], buf_data_q[0]}),
+      .ram_rdata(ram_rdata),
+      .ram_sleep(lr_sleep),
+      .ram_awake(ram_awake)
+  );
+
+  // buffer next state
+  wire [BC_W-1:0] buf_kept = buf_count_q - {{(BC_W - 1) {1'b0}}, drain};
+  wire [BI_W-1:0] buf_slot = buf_kept[BI_W-1:0];
+  wire [BC_W-1:0] buf_next_count = buf_kept + {{(BC_W - 1) {1'b0}}, lr_wr_en};
+
+  always @(posedge clk) begin
+    if (drain) begin
+      for (i = 0; i < BUF_DEPTH - 1; i = i + 1) begin
+        buf_row_q[i]  <= buf_row_q[i+1];
+        buf_data_q[i] <= buf_data_q[i+1];
+      end
+    end
+    if (lr_wr_en) begin
+      buf_row_q[buf_slot]  <= lr_wr_row;
+      buf_data_q[buf_slot] <= lr_wr_data;
+    end
+    if (lr_walk_en) begin
+      walk_fwd_data_q <= walk_hit_data;
+    end
+    if (roll_served) begin
+      roll_fwd_data_q <= roll_hit_data;
+    end
+  end
+
+  // a sleeping bank has no live cell, so its pending links are void
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_count_q <= {BC_W{1'b0}};
+      full_q <= 1'b0;
+      walk_fwd_q <= 1'b0;
+      roll_fwd_q <= 1'b0;
+      check_q <= 1'b0;
+      parity_err_q <= 1'b0;
+    end else begin
+      buf_count_q <= lr_sleep ? {BC_W{1'b0}} : buf_next_count;
+      full_q <= !lr_sleep && (buf_next_count == BUF_FULL);
+      if (lr_walk_en) begin
+        walk_fwd_q <= walk_hit;
+      end
+      if (roll_served) begin
+        roll_fwd_q <= roll_hit;
+      end
+      check_q <= ram_read;
+      parity_err_q <= check_q && ^ram_rdata;
+    end
+  end
+
+  assign lr_walk_data = walk_fwd_q ? walk_fwd_data_q : ram_rdata[CELL_W-1:0];
+  assign lr_roll_grant = roll_served;
+  assign lr_roll_data = roll_fwd_q ? roll_fwd_data_q : ram_rdata[CELL_W-1:0];
+  assign lr_full = full_q;
+  assign lr_parity_err = parity_err_q;
+  assign lr_busy = buf_nonempty;
+
+endmodule

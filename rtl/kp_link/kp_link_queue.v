@@ -1,0 +1,259 @@
+module kp_link_queue (
+    clk,
+    rst_n,
+    bf_bank_sleep,
+    bf_bank_awake,
+    cm_valid,
+    cm_qid,
+    cm_head,
+    cm_desc,
+    sc_deq_valid,
+    sc_deq_qid,
+    lk_deq_ready,
+    lk_deq_done,
+    lk_deq_qid,
+    lk_deq_len,
+    lk_q_nonempty,
+    wk_pkt_valid,
+    wk_pkt_qid,
+    wk_pkt_head,
+    wk_pkt_desc,
+    wk_pkt_pop,
+    qu_parity_err,
+    qu_busy
+);
+
+  parameter NUM_PORTS = 1;
+  parameter BANKS = 8;
+  parameter ROWS = 2048;
+  parameter DESC_BUF_DEPTH = 4;
+
+  // verilator lint_off UNUSEDPARAM
+  `include "kp_params.vh"
+  `include "kp_records.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam NQ = NUM_PORTS * KP_PRIOS;
+  localparam QI_W = $clog2(NQ);
+  localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam ROW_W = $clog2(ROWS);
+  localparam CELL_W = BANK_W + ROW_W;
+  localparam PD_META_W = KP_HM_META_W - KP_HM_LEN_LSB;
+  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W;
+  localparam WORD_W = CELL_W + PD_W;
+  localparam PKT_W = KP_QID_W + CELL_W + PD_W;
+  localparam WALK_DEPTH = 2;
+  localparam WC_W = $clog2(WALK_DEPTH + 1);
+  localparam [WC_W-1:0] WALK_LIMIT = 2'd1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BANKS-1:0] bf_bank_sleep;
+  input wire [BANKS-1:0] bf_bank_awake;
+  input wire cm_valid;
+  input wire [KP_QID_W-1:0] cm_qid;
+  input wire [CELL_W-1:0] cm_head;
+  input wire [PD_W-1:0] cm_desc;
+  input wire sc_deq_valid;
+  input wire [KP_QID_W-1:0] sc_deq_qid;
+  output wire lk_deq_ready;
+  output wire lk_deq_done;
+  output wire [KP_QID_W-1:0] lk_deq_qid;
+  output wire [KP_LEN_W-1:0] lk_deq_len;
+  output wire [NQ-1:0] lk_q_nonempty;
+  output wire wk_pkt_valid;
+  output wire [KP_QID_W-1:0] wk_pkt_qid;
+  output wire [CELL_W-1:0] wk_pkt_head;
+  output wire [PD_W-1:0] wk_pkt_desc;
+  input wire wk_pkt_pop;
+  output wire [BANKS-1:0] qu_parity_err;
+  output wire qu_busy;
+
+  // queue state; the tail packet's descriptor stays here until the next commit
+  reg [NQ-1:0] valid_q;
+  wire [NQ*CELL_W-1:0] head_all;
+  wire [NQ*CELL_W-1:0] tail_head_all;
+  wire [NQ*PD_W-1:0] tail_desc_all;
+
+  reg ready_q;
+  reg deq1_valid_q;
+  reg deq1_single_q;
+  reg [KP_QID_W-1:0] deq1_qid_q;
+  reg [CELL_W-1:0] deq1_head_q;
+  reg [PD_W-1:0] deq1_desc_q;
+  reg [BANK_W-1:0] deq1_bank_q;
+  reg done_q;
+  reg [KP_QID_W-1:0] done_qid_q;
+  reg [KP_LEN_W-1:0] done_len_q;
+
+  wire [BANKS*WORD_W-1:0] dr_rd_data;
+  wire [BANKS-1:0] dr_near_full;
+  wire [BANKS-1:0] dr_busy;
+
+  // dequeue request
+  wire [QI_W-1:0] deq_index = sc_deq_qid[QI_W-1:0];
+  wire [QI_W-1:0] cm_index = cm_qid[QI_W-1:0];
+  wire deq_fire = sc_deq_valid && ready_q;
+  wire [CELL_W-1:0] deq_head = head_all[deq_index*CELL_W+:CELL_W];
+  wire deq_single = deq_head == tail_head_all[deq_index*CELL_W+:CELL_W];
+  wire deq_read = deq_fire && !deq_single;
+  wire [BANK_W-1:0] deq_bank = deq_head[CELL_W-1:ROW_W];
+
+  // descriptor of the dequeued packet, one cycle later
+  wire [WORD_W-1:0] desc_word = dr_rd_data[deq1_bank_q*WORD_W+:WORD_W];
+  wire [CELL_W-1:0] desc_next = desc_word[PD_W+:CELL_W];
+  wire [PD_W-1:0] deq1_desc = deq1_single_q ? deq1_desc_q : desc_word[PD_W-1:0];
+  wire head_follow = deq1_valid_q && !deq1_single_q;
+
+  // commit: the old tail's descriptor is written unless that tail leaves now
+  wire cm_had = valid_q[cm_index];
+  wire cm_tail_leaves = deq_fire && deq_single && (sc_deq_qid == cm_qid);
+  wire desc_write = cm_valid && cm_had && !cm_tail_leaves;
+  wire [CELL_W-1:0] cm_old_tail = tail_head_all[cm_index*CELL_W+:CELL_W];
+  wire [BANK_W-1:0] write_bank = cm_old_tail[CELL_W-1:ROW_W];
+  wire [WORD_W-1:0] write_word = {cm_head, tail_desc_all[cm_index*PD_W+:PD_W]};
+
+  genvar q;
+  generate
+    for (q = 0; q < NQ; q = q + 1) begin : g_queue
+      wire commit = cm_valid && (cm_qid == q);
+      wire leave_single = deq_fire && deq_single && (sc_deq_qid == q);
+      wire follow = head_follow && (deq1_qid_q == q);
+      wire tail_clk;
+      reg [CELL_W-1:0] head_q;
+      reg [CELL_W-1:0] tail_head_q;
+      reg [PD_W-1:0] tail_desc_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q[q] <= 1'b0;
+        end else if (commit) begin
+          valid_q[q] <= 1'b1;
+        end else if (leave_single) begin
+          valid_q[q] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (commit && (!valid_q[q] || leave_single)) begin
+          head_q <= cm_head;
+        end else if (follow) begin
+          head_q <= desc_next;
+        end
+      end
+
+      kp_clock_gate u_tail_gate (
+          .clk(clk),
+          .gate_en(commit),
+          .test_en(1'b0),
+          .gate_clk(tail_clk)
+      );
+
+      always @(posedge tail_clk) begin
+        tail_head_q <= cm_head;
+        tail_desc_q <= cm_desc;
+      end
+
+      assign head_all[q*CELL_W+:CELL_W] = head_q;
+      assign tail_head_all[q*CELL_W+:CELL_W] = tail_head_q;
+      assign tail_desc_all[q*PD_W+:PD_W] = tail_desc_q;
+    end
+  endgenerate
+
+  // descriptor rams
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      kp_link_dram #(
+          .ROWS(ROWS),
+          .WORD_W(WORD_W),
+          .BUF_DEPTH(DESC_BUF_DEPTH)
+      ) u_dram (
+          .clk(clk),
+          .rst_n(rst_n),
+          .dr_sleep(bf_bank_sleep[b]),
+          .dr_bank_awake(bf_bank_awake[b]),
+          .dr_rd_en(deq_read && (deq_bank == b)),
+          .dr_rd_row(deq_head[ROW_W-1:0]),
+          .dr_rd_data(dr_rd_data[b*WORD_W+:WORD_W]),
+          .dr_wr_en(desc_write && (write_bank == b)),
+          .dr_wr_row(cm_old_tail[ROW_W-1:0]),
+          .dr_wr_data(write_word),
+          .dr_near_full(dr_near_full[b]),
+          .dr_parity_err(qu_parity_err[b]),
+          .dr_busy(dr_busy[b])
+      );
+    end
+  endgenerate
+
+  // packets handed to the walker
+  wire [WC_W-1:0] walk_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire walk_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PKT_W-1:0] walk_data;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire walk_full;
+  wire walk_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kp_fifo #(
+      .WIDTH(PKT_W),
+      .DEPTH(WALK_DEPTH)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(deq1_valid_q),
+      .wr_ready(walk_ready),
+      .wr_data({deq1_qid_q, deq1_head_q, deq1_desc}),
+      .rd_valid(wk_pkt_valid),
+      .rd_ready(wk_pkt_pop),
+      .rd_data(walk_data),
+      .count(walk_count),
+      .full(walk_full),
+      .empty(walk_empty)
+  );
+
+  wire [WC_W-1:0] walk_next = walk_count + {{(WC_W - 1) {1'b0}}, deq1_valid_q}
+                            - {{(WC_W - 1) {1'b0}}, wk_pkt_pop && wk_pkt_valid};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      deq1_valid_q <= 1'b0;
+      done_q <= 1'b0;
+      done_qid_q <= {KP_QID_W{1'b0}};
+      done_len_q <= {KP_LEN_W{1'b0}};
+    end else begin
+      ready_q <= !deq_fire && (walk_next <= WALK_LIMIT) && !(|dr_near_full);
+      deq1_valid_q <= deq_fire;
+      done_q <= deq1_valid_q;
+      if (deq1_valid_q) begin
+        done_qid_q <= deq1_qid_q;
+        done_len_q <= deq1_desc[KP_LEN_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (deq_fire) begin
+      deq1_single_q <= deq_single;
+      deq1_qid_q <= sc_deq_qid;
+      deq1_head_q <= deq_head;
+      deq1_desc_q <= tail_desc_all[deq_index*PD_W+:PD_W];
+      deq1_bank_q <= deq_bank;
+    end
+  end
+
+  assign lk_deq_ready = ready_q;
+  assign lk_deq_done = done_q;
+  assign lk_deq_qid = done_qid_q;
+  assign lk_deq_len = done_len_q;
+  assign lk_q_nonempty = valid_q;
+  assign wk_pkt_qid = walk_data[CELL_W+PD_W+:KP_QID_W];
+  assign wk_pkt_head = walk_data[PD_W+:CELL_W];
+  assign wk_pkt_desc = walk_data[PD_W-1:0];
+  assign qu_busy = deq1_valid_q || wk_pkt_valid || (|dr_busy);
+
+endmodule

@@ -1,0 +1,124 @@
+module kp_link_rel (
+    clk,
+    rst_n,
+    rl_add_valid,
+    rl_add_qid,
+    rl_add_cells,
+    un_push_valid,
+    un_push_ready,
+    un_push_data,
+    lk_rel1_valid,
+    lk_rel1_qid,
+    lk_unch_valid,
+    lk_unch_data,
+    qc_unch_ready,
+    rl_busy
+);
+
+  parameter NUM_PORTS = 1;
+  parameter UNCH_DEPTH = 4;
+
+  // verilator lint_off UNUSEDPARAM
+  `include "kp_params.vh"
+  `include "kp_records.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam NQ = NUM_PORTS * KP_PRIOS;
+  localparam CC_W = KP_PKT_CELLS_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rl_add_valid;
+  input wire [KP_QID_W-1:0] rl_add_qid;
+  input wire [CC_W-1:0] rl_add_cells;
+  input wire un_push_valid;
+  output wire un_push_ready;
+  input wire [KP_UN_W-1:0] un_push_data;
+  output wire lk_rel1_valid;
+  output wire [KP_QID_W-1:0] lk_rel1_qid;
+  output wire lk_unch_valid;
+  output wire [KP_UN_W-1:0] lk_unch_data;
+  input wire qc_unch_ready;
+  output wire rl_busy;
+
+  // charge still to be released, per queue
+  reg [KP_CNT_W-1:0] owed_q[0:NQ-1];
+  reg [NQ-1:0] owed_nz;
+  reg rel_valid_q;
+  reg [KP_QID_W-1:0] rel_qid_q;
+
+  integer i;
+  always @(*) begin
+    for (i = 0; i < NQ; i = i + 1) begin
+      owed_nz[i] = owed_q[i] != {KP_CNT_W{1'b0}};
+    end
+  end
+
+  // lowest queue with charge owed
+  reg pick_valid;
+  reg [KP_QID_W-1:0] pick_qid;
+  always @(*) begin
+    pick_valid = 1'b0;
+    pick_qid   = {KP_QID_W{1'b0}};
+    for (i = NQ - 1; i >= 0; i = i - 1) begin
+      if (owed_nz[i]) begin
+        pick_valid = 1'b1;
+        pick_qid   = i[KP_QID_W-1:0];
+      end
+    end
+  end
+
+  genvar q;
+  generate
+    for (q = 0; q < NQ; q = q + 1) begin : g_queue
+      wire add = rl_add_valid && (rl_add_qid == q);
+      wire take = pick_valid && (pick_qid == q);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          owed_q[q] <= {KP_CNT_W{1'b0}};
+        end else if (add || take) begin
+          owed_q[q] <= owed_q[q] + (add ? {{(KP_CNT_W - CC_W) {1'b0}}, rl_add_cells} : {KP_CNT_W{1'b0}})
+                     - {{(KP_CNT_W - 1) {1'b0}}, take};
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_q <= 1'b0;
+      rel_qid_q   <= {KP_QID_W{1'b0}};
+    end else begin
+      rel_valid_q <= pick_valid;
+      rel_qid_q   <= pick_qid;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(UNCH_DEPTH):0] unch_count;
+  wire unch_full;
+  wire unch_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kp_fifo #(
+      .WIDTH(KP_UN_W),
+      .DEPTH(UNCH_DEPTH)
+  ) u_unch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(un_push_valid),
+      .wr_ready(un_push_ready),
+      .wr_data(un_push_data),
+      .rd_valid(lk_unch_valid),
+      .rd_ready(qc_unch_ready),
+      .rd_data(lk_unch_data),
+      .count(unch_count),
+      .full(unch_full),
+      .empty(unch_empty)
+  );
+
+  assign lk_rel1_valid = rel_valid_q;
+  assign lk_rel1_qid = rel_qid_q;
+  assign rl_busy = (|owed_nz) || rel_valid_q || lk_unch_valid;
+
+endmodule
