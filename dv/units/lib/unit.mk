@@ -59,3 +59,24 @@ lib_reset_sync.TOP := kp_reset_sync
 lib_reset_sync.SOURCES := $(LIB_SOURCES)
 lib_reset_sync.MODULE := test_reset_sync
 lib_reset_sync.PARAMS := STAGES=3
+
+# synthesis mapping of the RAM wrappers on stand-ins for the macros, which
+# invert their read data on cycles without a read so that the wrappers must
+# hold their own output
+MACRO_MODELS := $(sort $(wildcard dv/units/lib/models/*.v))
+TESTS += lib_ram_sp_macro lib_ram_1r1w_macro lib_ram_1r1w_macro_wide
+lib_ram_sp_macro.TOP := kp_ram_sp
+lib_ram_sp_macro.SOURCES := $(LIB_SOURCES) $(MACRO_MODELS)
+lib_ram_sp_macro.MODULE := test_ram_sp
+lib_ram_sp_macro.PARAMS := DEPTH=2048 WIDTH=72 WAKE_CYCLES=4
+lib_ram_sp_macro.DEFINES := SYNTHESIS
+lib_ram_1r1w_macro.TOP := kp_ram_1r1w
+lib_ram_1r1w_macro.SOURCES := $(LIB_SOURCES) $(MACRO_MODELS)
+lib_ram_1r1w_macro.MODULE := test_ram_1r1w
+lib_ram_1r1w_macro.PARAMS := DEPTH=4096 WIDTH=64
+lib_ram_1r1w_macro.DEFINES := SYNTHESIS
+lib_ram_1r1w_macro_wide.TOP := kp_ram_1r1w
+lib_ram_1r1w_macro_wide.SOURCES := $(LIB_SOURCES) $(MACRO_MODELS)
+lib_ram_1r1w_macro_wide.MODULE := test_ram_1r1w
+lib_ram_1r1w_macro_wide.PARAMS := DEPTH=200 WIDTH=100
+lib_ram_1r1w_macro_wide.DEFINES := SYNTHESIS
