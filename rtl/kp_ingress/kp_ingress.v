@@ -121,6 +121,7 @@ module kp_ingress (
   reg grant_any;
   reg [SEL_W:0] scan;
   integer step;
+  integer candidate;
 
   always @(*) begin
     request = (|(port_ready & port_urgent)) ? (port_ready & port_urgent) : port_ready;
@@ -132,13 +133,38 @@ module kp_ingress (
       if (scan >= PORTS) begin
         scan = scan - PORTS;
       end
-      if (!grant_any && request[scan[SEL_W-1:0]]) begin
-        grant_any = 1'b1;
-        grant_port = scan[SEL_W-1:0];
+      for (candidate = 0; candidate < NUM_PORTS; candidate = candidate + 1) begin
+        if (!grant_any && (scan == candidate[SEL_W:0]) && request[candidate]) begin
+          grant_any = 1'b1;
+          grant_port = candidate[SEL_W-1:0];
+          grant[candidate] = 1'b1;
+        end
       end
     end
-    if (grant_any) begin
-      grant[grant_port] = 1'b1;
+  end
+
+  // granted cell
+  reg [KP_CELL_W-1:0] pick_data;
+  reg pick_first;
+  reg pick_last;
+  reg [KP_CELL_BYTES_W-1:0] pick_bytes;
+  reg [KP_CERR_W-1:0] pick_err;
+  integer pick;
+
+  always @(*) begin
+    pick_data = {KP_CELL_W{1'b0}};
+    pick_first = 1'b0;
+    pick_last = 1'b0;
+    pick_bytes = {KP_CELL_BYTES_W{1'b0}};
+    pick_err = {KP_CERR_W{1'b0}};
+    for (pick = 0; pick < NUM_PORTS; pick = pick + 1) begin
+      if (grant[pick]) begin
+        pick_data = port_data[pick*KP_CELL_W+:KP_CELL_W];
+        pick_first = port_first[pick];
+        pick_last = port_last[pick];
+        pick_bytes = port_bytes[pick*KP_CELL_BYTES_W+:KP_CELL_BYTES_W];
+        pick_err = port_err[pick*KP_CERR_W+:KP_CERR_W];
+      end
     end
   end
 
@@ -159,17 +185,17 @@ module kp_ingress (
       if (grant_any) begin
         last_port_q <= grant_port;
         ig_cell_port <= {{(KP_PORT_W - SEL_W) {1'b0}}, grant_port};
-        ig_cell_first <= port_first[grant_port];
-        ig_cell_last <= port_last[grant_port];
-        ig_cell_bytes <= port_bytes[grant_port*KP_CELL_BYTES_W+:KP_CELL_BYTES_W];
-        ig_cell_err <= port_err[grant_port*KP_CERR_W+:KP_CERR_W];
+        ig_cell_first <= pick_first;
+        ig_cell_last <= pick_last;
+        ig_cell_bytes <= pick_bytes;
+        ig_cell_err <= pick_err;
       end
     end
   end
 
   always @(posedge clk) begin
     if (grant_any) begin
-      ig_cell_data <= port_data[grant_port*KP_CELL_W+:KP_CELL_W];
+      ig_cell_data <= pick_data;
     end
   end
 

@@ -261,16 +261,15 @@ module kp_ingress_port (
   end
 
   // accumulator data, one beat segment per write
-  genvar seg;
-  generate
-    for (seg = 0; seg < BEATS; seg = seg + 1) begin : g_acc
-      always @(posedge clk) begin
-        if (take && (fill_seg == seg[SEG_W-1:0])) begin
-          acc_data_q[wr_slot_q][seg*MAC_W+:MAC_W] <= beat_data_s1;
-        end
+  integer seg;
+
+  always @(posedge clk) begin
+    for (seg = 0; seg < BEATS; seg = seg + 1) begin
+      if (take && (fill_seg == seg[SEG_W-1:0])) begin
+        acc_data_q[wr_slot_q][seg*MAC_W+:MAC_W] <= beat_data_s1;
       end
     end
-  endgenerate
+  end
 
   assign slot_ready = acc_ready_q[rd_slot_q];
   assign slot_urgent = &acc_ready_q;

@@ -157,7 +157,17 @@ module kp_parser (
   endgenerate
 
   // stage 1: one header event per frame, at its second cell or its only cell
-  wire [1:0] cell_state = ctx_state[cell_sel*2+:2];
+  reg [1:0] cell_state;
+  integer state_port;
+
+  always @(*) begin
+    cell_state = CS_IDLE;
+    for (state_port = 0; state_port < NUM_PORTS; state_port = state_port + 1) begin
+      if (cell_sel == state_port[SEL_W-1:0]) begin
+        cell_state = ctx_state[state_port*2+:2];
+      end
+    end
+  end
   wire cell_trigger = ig_cell_valid && (ig_cell_first ? ig_cell_last : (cell_state == CS_SECOND));
 
   reg pa_first_s1;
@@ -193,9 +203,38 @@ module kp_parser (
   end
 
   // stage 2: header fields of the frame
-  wire [HDR_W-1:0] hdr_sel = pa_first_s1 ? pa_hdr_s1 : ctx_hdr[pa_port_s1*HDR_W+:HDR_W];
-  wire [UPPER_BYTES*8-1:0] upper_sel = pa_first_s1 ? pa_data_s1[UPPER_LO*8+:UPPER_BYTES*8]
-                                                   : ctx_upper[pa_port_s1*UPPER_BYTES*8+:UPPER_BYTES*8];
+  reg [HDR_W-1:0] port_hdr;
+  reg [UPPER_BYTES*8-1:0] port_upper;
+  reg [KP_LEN_W-1:0] port_max;
+  reg [KP_PRIOS*KP_PRIO_W-1:0] pcp_table;
+  reg [DSCP_COUNT*KP_PRIO_W-1:0] dscp_table;
+  reg port_trust;
+  reg [KP_PRIO_W-1:0] port_default;
+  integer cfg_port;
+
+  always @(*) begin
+    port_hdr = {HDR_W{1'b0}};
+    port_upper = {UPPER_BYTES * 8{1'b0}};
+    port_max = {KP_LEN_W{1'b0}};
+    pcp_table = {KP_PRIOS * KP_PRIO_W{1'b0}};
+    dscp_table = {DSCP_COUNT * KP_PRIO_W{1'b0}};
+    port_trust = 1'b0;
+    port_default = {KP_PRIO_W{1'b0}};
+    for (cfg_port = 0; cfg_port < NUM_PORTS; cfg_port = cfg_port + 1) begin
+      if (pa_port_s1 == cfg_port[SEL_W-1:0]) begin
+        port_hdr = ctx_hdr[cfg_port*HDR_W+:HDR_W];
+        port_upper = ctx_upper[cfg_port*UPPER_BYTES*8+:UPPER_BYTES*8];
+        port_max = cs_max_frame[cfg_port*KP_LEN_W+:KP_LEN_W];
+        pcp_table = cs_pcp_map[cfg_port*KP_PRIOS*KP_PRIO_W+:KP_PRIOS*KP_PRIO_W];
+        dscp_table = cs_dscp_map[cfg_port*DSCP_COUNT*KP_PRIO_W+:DSCP_COUNT*KP_PRIO_W];
+        port_trust = cs_trust_dscp[cfg_port];
+        port_default = cs_default_prio[cfg_port*KP_PRIO_W+:KP_PRIO_W];
+      end
+    end
+  end
+
+  wire [HDR_W-1:0] hdr_sel = pa_first_s1 ? pa_hdr_s1 : port_hdr;
+  wire [UPPER_BYTES*8-1:0] upper_sel = pa_first_s1 ? pa_data_s1[UPPER_LO*8+:UPPER_BYTES*8] : port_upper;
   wire [LOWER_BYTES*8-1:0] lower_sel = pa_first_s1 ? {LOWER_BYTES * 8{1'b0}} : pa_data_s1[0+:LOWER_BYTES*8];
 
   wire [1:0] f_ntags;
@@ -233,18 +272,15 @@ module kp_parser (
   // verilator lint_off UNUSEDSIGNAL
   wire [16:0] charge_end = ((ip_end > pad_end) ? ip_end : pad_end) + CHARGE_ROUND;
   // verilator lint_on UNUSEDSIGNAL
-  wire [KP_LEN_W-1:0] port_max = cs_max_frame[pa_port_s1*KP_LEN_W+:KP_LEN_W];
   wire [KP_LEN_W:0] max_round = {1'b0, port_max} + MAX_ROUND;
   wire [KP_PKT_CELLS_W-1:0] ip_cells = (|charge_end[16:14]) ? {KP_PKT_CELLS_W{1'b1}} : charge_end[13:6];
   wire [KP_PKT_CELLS_W-1:0] other_cells = max_round[KP_LEN_W] ? {KP_PKT_CELLS_W{1'b1}}
                                                                  : max_round[KP_LEN_W-1:6];
 
   // priority tables of the port
-  wire [KP_PRIOS*KP_PRIO_W-1:0] pcp_table = cs_pcp_map[pa_port_s1*KP_PRIOS*KP_PRIO_W+:KP_PRIOS*KP_PRIO_W];
-  wire [DSCP_COUNT*KP_PRIO_W-1:0] dscp_table = cs_dscp_map[pa_port_s1*DSCP_COUNT*KP_PRIO_W+:DSCP_COUNT*KP_PRIO_W];
   wire [KP_PRIO_W-1:0] pcp_prio = pcp_table[f_pcp*KP_PRIO_W+:KP_PRIO_W];
   wire [KP_PRIO_W-1:0] dscp_prio = dscp_table[f_tclass[7:2]*KP_PRIO_W+:KP_PRIO_W];
-  wire [KP_PRIO_W-1:0] mapped_prio = cs_trust_dscp[pa_port_s1] ? dscp_prio : pcp_prio;
+  wire [KP_PRIO_W-1:0] mapped_prio = port_trust ? dscp_prio : pcp_prio;
 
   // first shift of the l4 window by whole 16-byte steps
   wire [WIN_BYTES*8-1:0] window = {{(WIN_BYTES - UPPER_BYTES - LOWER_BYTES) * 8{1'b0}}, lower_sel, upper_sel};
@@ -288,7 +324,7 @@ module kp_parser (
         pa_ecn_s2 <= is_ip ? f_tclass[1:0] : 2'd0;
         pa_cells_s2 <= is_ip ? ip_cells : other_cells;
         pa_mapped_s2 <= mapped_prio;
-        pa_default_s2 <= cs_default_prio[pa_port_s1*KP_PRIO_W+:KP_PRIO_W];
+        pa_default_s2 <= port_default;
       end
     end
   end
