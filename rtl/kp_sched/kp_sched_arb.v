@@ -55,6 +55,8 @@ module kp_sched_arb (
   reg [KP_PRIOS*DEFICIT_W-1:0] sc_deficit_q;
   reg [KP_PRIOS-1:0] sc_def_pos_q;
   reg [KP_PRIOS-1:0] sc_def_big_q;
+  reg [KP_PRIOS-1:0] sc_def_rep_pos_q;
+  reg [KP_PRIOS-1:0] sc_def_rep_big_q;
   reg [KP_PRIOS*PEND_W-1:0] sc_pend_q;
 
   // queue eligibility
@@ -103,10 +105,17 @@ module kp_sched_arb (
   wire [KP_PRIOS-1:0] sc_drr_busy = sc_class_busy & ~cs_strict_mask;
   reg [KP_PRIOS-1:0] sc_drr_elig;
 
+  // new round when no busy class has credit left; the round's signs are precomputed so
+  // a class can be served in the cycle it is replenished
+  wire sc_replenish = (sc_drr_busy != {KP_PRIOS{1'b0}}) &&
+    ((sc_drr_busy & sc_def_pos_q) == {KP_PRIOS{1'b0}});
+  wire [KP_PRIOS-1:0] sc_def_pos = sc_replenish ? sc_def_rep_pos_q : sc_def_pos_q;
+  wire [KP_PRIOS-1:0] sc_def_big = sc_replenish ? sc_def_rep_big_q : sc_def_big_q;
+
   always @(*) begin
     for (i = 0; i < KP_PRIOS; i = i + 1) begin
-      sc_drr_elig[i] = !cs_strict_mask[i] && sc_class_ready[i] && sc_def_pos_q[i] &&
-        ((sc_pend_q[i*PEND_W+:PEND_W] == {PEND_W{1'b0}}) || sc_def_big_q[i] ||
+      sc_drr_elig[i] = !cs_strict_mask[i] && sc_class_ready[i] && sc_def_pos[i] &&
+        ((sc_pend_q[i*PEND_W+:PEND_W] == {PEND_W{1'b0}}) || sc_def_big[i] ||
          ((sc_drr_busy & ~({{(KP_PRIOS - 1) {1'b0}}, 1'b1} << i)) == {KP_PRIOS{1'b0}}));
     end
   end
@@ -127,10 +136,6 @@ module kp_sched_arb (
       end
     end
   end
-
-  // new round when no busy class has credit left
-  wire sc_replenish = (sc_drr_busy != {KP_PRIOS{1'b0}}) &&
-    ((sc_drr_busy & sc_def_pos_q) == {KP_PRIOS{1'b0}});
 
   // port pick, round robin after the last port served
   wire sc_sel_found = sc_strict_busy ? sc_strict_found : sc_drr_found;
@@ -158,6 +163,7 @@ module kp_sched_arb (
 
   // deficit and pending update
   reg [KP_PRIOS*DEFICIT_W-1:0] sc_deficit_next;
+  reg [KP_PRIOS*DEFICIT_W-1:0] sc_deficit_rep;
   reg [KP_PRIOS*PEND_W-1:0] sc_pend_next;
   reg [DEFICIT_W-1:0] sc_def_work;
   reg [PEND_W-1:0] sc_pend_work;
@@ -181,6 +187,8 @@ module kp_sched_arb (
         end
       end
       sc_deficit_next[p*DEFICIT_W+:DEFICIT_W] = sc_def_work;
+      sc_deficit_rep[p*DEFICIT_W+:DEFICIT_W] = sc_def_work +
+        {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cs_drr_quantum[p*QUANTUM_W+:QUANTUM_W]};
 
       sc_pend_work = sc_pend_q[p*PEND_W+:PEND_W];
       if (sc_take && (sc_sel_prio == p[KP_PRIO_W-1:0])) begin
@@ -203,6 +211,8 @@ module kp_sched_arb (
       sc_deficit_q <= {(KP_PRIOS * DEFICIT_W) {1'b0}};
       sc_def_pos_q <= {KP_PRIOS{1'b0}};
       sc_def_big_q <= {KP_PRIOS{1'b0}};
+      sc_def_rep_pos_q <= {KP_PRIOS{1'b0}};
+      sc_def_rep_big_q <= {KP_PRIOS{1'b0}};
       sc_pend_q <= {(KP_PRIOS * PEND_W) {1'b0}};
     end else begin
       sc_last_valid_q <= sc_take;
@@ -219,6 +229,10 @@ module kp_sched_arb (
           (sc_deficit_next[p*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}});
         sc_def_big_q[p] <= !sc_deficit_next[p*DEFICIT_W+DEFICIT_W-1] &&
           (sc_deficit_next[p*DEFICIT_W+:DEFICIT_W] > DEFICIT_BIG);
+        sc_def_rep_pos_q[p] <= !sc_deficit_rep[p*DEFICIT_W+DEFICIT_W-1] &&
+          (sc_deficit_rep[p*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}});
+        sc_def_rep_big_q[p] <= !sc_deficit_rep[p*DEFICIT_W+DEFICIT_W-1] &&
+          (sc_deficit_rep[p*DEFICIT_W+:DEFICIT_W] > DEFICIT_BIG);
       end
       sc_pend_q <= sc_pend_next;
     end
