@@ -84,7 +84,9 @@ module kp_pfc_port (
     end
   end
 
-  // refresh timer
+  // refresh timer, loaded two short for the cycles from expiry to the request
+  localparam [REFRESH_W-1:0] REFRESH_LAG = 2;
+  wire [REFRESH_W-1:0] refresh_load = (cs_refresh > REFRESH_LAG) ? cs_refresh - REFRESH_LAG : {REFRESH_W{1'b0}};
   wire timer_fire = timer_run_q && (timer_q == {REFRESH_W{1'b0}}) && !gnt_take;
   wire refresh_need = timer_fire && (|xoff_q);
 
@@ -94,7 +96,7 @@ module kp_pfc_port (
       timer_q <= {REFRESH_W{1'b0}};
     end else if (gnt_take) begin
       timer_run_q <= |xoff_q;
-      timer_q <= cs_refresh;
+      timer_q <= refresh_load;
     end else if (timer_fire) begin
       timer_run_q <= 1'b0;
     end else if (timer_run_q) begin
