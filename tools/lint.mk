@@ -1,6 +1,6 @@
 # Verilator and slang lint of each build's RTL; the checkers are not linted here
 
-LINT_WAIVERS := tools/lint_waivers.txt
+LINT_WAIVERS := tools/lint_waivers.vlt
 LINT_DIR := $(BUILD)/lint
 
 .PHONY: lint-tools
@@ -8,18 +8,18 @@ lint-tools:
 	@for tool in verilator slang; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
-# waiver lines are: tool, rule, file (or *), reason
+# a waiver without a reason above it stops the lint
 $(LINT_DIR)/waivers.vlt $(LINT_DIR)/waivers.slang &: $(LINT_WAIVERS)
 	@mkdir -p $(@D)
-	@awk -v vlt=$(LINT_DIR)/waivers.vlt -v slang=$(LINT_DIR)/waivers.slang ' \
-	  BEGIN { print "`verilator_config" > vlt; printf "" > slang } \
-	  /^[[:space:]]*(#|$$)/ { next } \
-	  NF < 4 { printf "%s:%d: a waiver needs a tool, a rule, a file and a reason\n", FILENAME, FNR; bad = 1; next } \
-	  $$1 == "verilator" { printf "lint_off -rule %s%s\n", $$2, ($$3 == "*" ? "" : " -file \"*" $$3 "\"") > vlt; next } \
-	  $$1 == "slang" && $$3 == "*" { print "-Wno-" $$2 > slang; next } \
-	  $$1 == "slang" && $$2 == "*" { print "--suppress-warnings " $$3 > slang; next } \
-	  { printf "%s:%d: cannot apply this waiver\n", FILENAME, FNR; bad = 1 } \
-	  END { exit bad }' $<
+	@awk -v slang=$(LINT_DIR)/waivers.slang ' \
+	  BEGIN { printf "" > slang } \
+	  /^[[:space:]]*$$/ { reason = 0; next } \
+	  /^[[:space:]]*\/\/[[:space:]]*slang:/ { \
+	    if (!reason) { printf "%s:%d: a waiver without a reason\n", FILENAME, FNR; bad = 1 } \
+	    sub(/^[[:space:]]*\/\/[[:space:]]*slang:[[:space:]]*/, ""); print > slang; next } \
+	  /^[[:space:]]*\/\// { reason = 1; next } \
+	  /^[[:space:]]*lint_off/ && !reason { printf "%s:%d: a waiver without a reason\n", FILENAME, FNR; bad = 1 } \
+	  END { exit bad }' $< && cp $< $(LINT_DIR)/waivers.vlt
 
 define lint_build
 .PHONY: lint-$(1) lint-$(1)-verilator lint-$(1)-slang
@@ -41,7 +41,8 @@ lint-$(1)-slang: $(LINT_DIR)/waivers.slang | lint-tools
 	@status=0; \
 	slang --quiet --top $(RTL_TOP) $(addprefix -G ,$($(1).PARAMS)) $(addprefix +incdir+,$(RTL_INCDIRS)) \
 	  -Wextra -f $(LINT_DIR)/waivers.slang -f $($(1).FILES) > $(LINT_DIR)/$(1)/slang.log 2>&1 || status=1; \
-	if [ $$$$status != 0 ] || grep -q -E '(warning|error):' $(LINT_DIR)/$(1)/slang.log; then \
+	if [ $$$$status != 0 ] || grep -q -E '(warning|error):' $(LINT_DIR)/$(1)/slang.log || \
+	  ! grep -q -x 'Build succeeded: 0 errors, 0 warnings' $(LINT_DIR)/$(1)/slang.log; then \
 	  cat $(LINT_DIR)/$(1)/slang.log; echo "lint   $(1)  slang  failed"; exit 1; fi; \
 	echo "lint   $(1)  slang  clean"
 endef
