@@ -39,7 +39,7 @@ lint-$(1)-slang: $(LINT_DIR)/waivers.slang | lint-tools
 	@test -f $($(1).FILES) || { echo "error: $($(1).FILES) is missing, so $(1) cannot be linted" >&2; exit 1; }
 	@mkdir -p $(LINT_DIR)/$(1)
 	@status=0; \
-	slang --quiet --top $(RTL_TOP) $(addprefix -G ,$($(1).PARAMS)) $(addprefix +incdir+,$(RTL_INCDIRS)) \
+	slang --top $(RTL_TOP) $(addprefix -G ,$($(1).PARAMS)) $(addprefix +incdir+,$(RTL_INCDIRS)) \
 	  -Wextra -f $(LINT_DIR)/waivers.slang -f $($(1).FILES) > $(LINT_DIR)/$(1)/slang.log 2>&1 || status=1; \
 	if [ $$$$status != 0 ] || grep -q -E '(warning|error):' $(LINT_DIR)/$(1)/slang.log || \
 	  ! grep -q -x 'Build succeeded: 0 errors, 0 warnings' $(LINT_DIR)/$(1)/slang.log; then \
