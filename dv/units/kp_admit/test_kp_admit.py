@@ -1,0 +1,295 @@
+"""Pool boundaries and release order of the admission checks.
+
+Each case states its expected verdict outright, and the scoreboard also
+compares every output with the model in every cycle.
+"""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / 'kp_qpctx'))
+
+from adm_bench import AdmissionBench, CheckError, random_config, random_releases  # noqa: E402
+from adm_model import (CNT_MAX, DR_CAP, DR_DROPMODE, DR_POOL, DR_QPLIMIT, ECT0,  # noqa: E402
+                       EV_QPLIMIT, EV_UNKNOWN, Config)
+
+SEED = 4242
+CAP = 16384 - 256
+
+
+def ports_of(dut):
+    return int(dut.NUM_PORTS.value)
+
+
+class Case:
+    """One bench per case, with the clock started once per test."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.clock = True
+
+    async def bench(self, seed, **kw):
+        cfg = Config(ports=ports_of(self.dut), **kw)
+        bench = AdmissionBench(self.dut, cfg, seed, max_cycles=40000)
+        bench.check_internal = True
+        await bench.start(clock=self.clock)
+        self.clock = False
+        return bench
+
+
+async def verdict(bench, **he):
+    """Send one header event and return (admitted, drop reason or None)."""
+    decisions = len(bench.dut_decisions)
+    drops = len(bench.dut_drops)
+    bench.send_header(bench.header(**he))
+    await bench.drain()
+    if len(bench.dut_decisions) != decisions + 1:
+        raise CheckError('no decision for the header event')
+    admitted = bench.dut_decisions[-1]['admit'] == 1
+    reason = bench.dut_drops[-1][1] if len(bench.dut_drops) > drops else None
+    return admitted, reason
+
+
+def expect(got, admitted, reason, what):
+    if got != (admitted, reason):
+        raise CheckError(f'{what}: got {got}, expected {(admitted, reason)}')
+
+
+async def release(bench, qid, count=1, both=False):
+    plan = []
+    for _ in range(count):
+        plan.append([qid, qid] if both else [qid])
+    bench.release_plan = lambda b: plan.pop(0) if plan else []
+    await bench.run(count + 2)
+    bench.release_plan = None
+
+
+def qid(port, prio):
+    return port * 8 + prio
+
+
+@cocotb.test()
+async def floor_boundary(dut):
+    """The floor exactly full admits, one more cell goes to the shared pool."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    port = ports - 1
+    q = qid(port, 3)
+    floor = [0] * (ports * 8)
+    floor[q] = 4
+    bench = await case.bench(SEED, floor=floor, shared_pool=0)
+    expect(await verdict(bench, port=port, prio=3, cells=4), True, None, 'floor filled exactly')
+    expect(await verdict(bench, port=port, prio=3, cells=1), False, DR_POOL, 'floor full, no pool')
+    await release(bench, q)
+    expect(await verdict(bench, port=port, prio=3, cells=1), True, None, 'one cell freed')
+    # a charge split between floor and shared pool
+    floor[q] = 4
+    bench = await case.bench(SEED + 1, floor=floor, shared_pool=1)
+    expect(await verdict(bench, port=port, prio=3, cells=5), True, None, 'floor 4 and shared 1')
+    expect(await verdict(bench, port=port, prio=3, cells=1), False, DR_POOL, 'pool used up')
+
+
+@cocotb.test()
+async def shared_threshold(dut):
+    """The dynamic threshold at alpha 0, +1, -2, -8 and 7, at its exact edge."""
+    case = Case(dut)
+    nq = ports_of(dut) * 8
+
+    def alpha_of(a):
+        values = [0] * nq
+        values[5] = a
+        return values
+
+    # alpha 0, pool 20: shared_used must stay below 20 - shared_used
+    bench = await case.bench(SEED + 2, alpha=alpha_of(0), shared_pool=20)
+    expect(await verdict(bench, prio=5, cells=5), True, None, 'alpha 0, used 0')
+    expect(await verdict(bench, prio=5, cells=5), True, None, 'alpha 0, used 5 < 15')
+    expect(await verdict(bench, prio=5, cells=1), False, DR_POOL, 'alpha 0, used 10 = thr 10')
+    # alpha 1, pool 30: thr = 2 * (30 - used)
+    bench = await case.bench(SEED + 3, alpha=alpha_of(1), shared_pool=30)
+    expect(await verdict(bench, prio=5, cells=19), True, None, 'alpha 1, used 0')
+    expect(await verdict(bench, prio=5, cells=1), True, None, 'alpha 1, used 19 < 22')
+    expect(await verdict(bench, prio=5, cells=1), False, DR_POOL, 'alpha 1, used 20 = thr 20')
+    # alpha -2, pool 40: thr = (40 - used) >> 2
+    bench = await case.bench(SEED + 4, alpha=alpha_of(-2), shared_pool=40)
+    expect(await verdict(bench, prio=5, cells=4), True, None, 'alpha -2, used 0 < 10')
+    expect(await verdict(bench, prio=5, cells=4), True, None, 'alpha -2, used 4 < 9')
+    expect(await verdict(bench, prio=5, cells=1), False, DR_POOL, 'alpha -2, used 8 = thr 8')
+    # alpha -8, pool 300: thr = 1 at first
+    bench = await case.bench(SEED + 5, alpha=alpha_of(-8), shared_pool=300)
+    expect(await verdict(bench, prio=5, cells=1), True, None, 'alpha -8, used 0 < 1')
+    expect(await verdict(bench, prio=5, cells=1), False, DR_POOL, 'alpha -8, used 1 = thr 1')
+    # alpha 7 saturates the threshold, the free cells still bound the charge
+    bench = await case.bench(SEED + 6, alpha=alpha_of(7), shared_pool=CNT_MAX)
+    expect(await verdict(bench, prio=5, cells=144), True, None, 'alpha 7, saturated threshold')
+    bench = await case.bench(SEED + 7, alpha=alpha_of(7), shared_pool=10)
+    expect(await verdict(bench, prio=5, cells=10), True, None, 'r equal to the free cells')
+    expect(await verdict(bench, prio=5, cells=1), False, DR_POOL, 'no free cell left')
+
+
+@cocotb.test()
+async def headroom_boundary(dut):
+    """Headroom exactly full admits, one more cell drops and interrupts."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    port = ports - 1
+    q = qid(port, 2)
+    lossless = [0] * (ports * 8)
+    lossless[q] = 1
+    headroom = [0] * ports
+    headroom[port] = 6
+    bench = await case.bench(SEED + 8, lossless=lossless, headroom=headroom, shared_pool=0)
+    expect(await verdict(bench, port=port, prio=2, cells=3), True, None, 'headroom 3 of 6')
+    expect(await verdict(bench, port=port, prio=2, cells=3), True, None, 'headroom 6 of 6')
+    ints = bench.stats['drops'][DR_POOL]
+    expect(await verdict(bench, port=port, prio=2, cells=1), False, DR_POOL, 'headroom exceeded')
+    if bench.stats['drops'][DR_POOL] != ints + 1:
+        raise CheckError('the lossless drop was not reported')
+    # in XOFF a lossless queue goes to headroom although the pool has room
+    bench = await case.bench(SEED + 9, lossless=lossless, headroom=headroom, shared_pool=100)
+    bench.xoff[q] = 1
+    expect(await verdict(bench, port=port, prio=2, cells=6), True, None, 'XOFF to headroom')
+    expect(await verdict(bench, port=port, prio=2, cells=1), False, DR_POOL, 'XOFF, headroom full')
+    bench.xoff[q] = 0
+    expect(await verdict(bench, port=port, prio=2, cells=1), True, None, 'XON back to shared')
+    # a lossy queue never uses headroom
+    expect(await verdict(bench, port=port, prio=1, cells=200), False, DR_POOL, 'lossy over the pool')
+
+
+@cocotb.test()
+async def cap_boundary(dut):
+    """The global cap counts held cells and is reached exactly."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    lossless = [0] * (ports * 8)
+    lossless[1] = 1
+    bench = await case.bench(SEED + 10, lossless=lossless, shared_pool=CNT_MAX, alpha=[7] * (ports * 8))
+    bench.held = CAP - 5
+    expect(await verdict(bench, prio=0, cells=5), True, None, 'cap reached exactly')
+    expect(await verdict(bench, prio=0, cells=1), False, DR_CAP, 'cap exceeded')
+    expect(await verdict(bench, prio=1, cells=1), False, DR_CAP, 'cap exceeded, lossless')
+    bench.held = CAP - 6
+    expect(await verdict(bench, prio=0, cells=1), True, None, 'held cells returned')
+
+
+@cocotb.test()
+async def qp_limit_boundary(dut):
+    """The QP limit reached exactly admits; above it lossy drops, lossless marks."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    lossless = [0] * (ports * 8)
+    lossless[4] = 1
+    bench = await case.bench(SEED + 11, lossless=lossless, shared_pool=1000)
+    qpn = (2 << 12) | 100
+    bench.qp_write(100, 1, 2, limit=10)
+    await bench.drain()
+    expect(await verdict(bench, prio=0, roce=1, qpn=qpn, cells=10), True, None, 'limit reached')
+    expect(await verdict(bench, prio=0, roce=1, qpn=qpn, cells=1), False, DR_QPLIMIT, 'limit exceeded')
+    events = len(bench.dut_events)
+    expect(await verdict(bench, prio=4, roce=1, qpn=qpn, cells=1, ecn=ECT0), True, None,
+           'lossless over the limit')
+    if bench.dut_decisions[-1]['mark'] != 1:
+        raise CheckError('lossless frame over the QP limit was not marked')
+    if not bench.dut_events[events][0][EV_QPLIMIT]:
+        raise CheckError('QP_LIMIT_MARK was not counted')
+    expect(await verdict(bench, prio=4, roce=1, qpn=qpn, cells=1, ecn=0), True, None,
+           'lossless over the limit, not ECT')
+    if bench.dut_decisions[-1]['mark'] != 0:
+        raise CheckError('a not-ECT frame was marked')
+    if not bench.dut_events[-1][0][EV_QPLIMIT]:
+        raise CheckError('QP_LIMIT_MARK was not counted for a not-ECT frame')
+    # limit 0 means none
+    bench.qp_write(100, 1, 2, limit=0)
+    await bench.drain()
+    expect(await verdict(bench, prio=0, roce=1, qpn=qpn, cells=100), True, None, 'no limit')
+    # unknown QP wins over drop mode, drop mode over the cap
+    bench.dropmode[0] = 1
+    events = len(bench.dut_events)
+    expect(await verdict(bench, prio=0, roce=1, qpn=qpn + (1 << 12), cells=1), False, None, 'unknown QP')
+    if not bench.dut_events[events][0][EV_UNKNOWN]:
+        raise CheckError('unknown QP was not counted')
+    bench.held = CAP
+    expect(await verdict(bench, prio=0, roce=1, qpn=qpn, cells=1), False, DR_DROPMODE, 'drop mode')
+
+
+@cocotb.test()
+async def release_order(dut):
+    """Releases take headroom first, then shared, then floor, two a cycle."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    q = qid(ports - 1, 6)
+    lossless = [0] * nq
+    lossless[q] = 1
+    floor = [0] * nq
+    floor[q] = 2
+    headroom = [0] * ports
+    headroom[ports - 1] = 10
+    alpha = [7] * nq
+    bench = await case.bench(SEED + 12, lossless=lossless, floor=floor, headroom=headroom,
+                             shared_pool=100, alpha=alpha)
+    port, prio = ports - 1, 6
+    expect(await verdict(bench, port=port, prio=prio, cells=4), True, None, 'floor 2, shared 2')
+    bench.xoff[q] = 1
+    expect(await verdict(bench, port=port, prio=prio, cells=3), True, None, 'headroom 3')
+    bench.xoff[q] = 0
+
+    def pools():
+        fu, su, hu, hpu, st = bench.read_pools()
+        return fu[q], su[q], hu[q], hpu[ports - 1], st
+
+    if pools() != (2, 2, 3, 3, 2):
+        raise CheckError(f'start {pools()}')
+    await release(bench, q, 1, both=True)
+    if pools() != (2, 2, 1, 1, 2):
+        raise CheckError(f'two releases from headroom: {pools()}')
+    await release(bench, q, 1, both=True)
+    if pools() != (2, 1, 0, 0, 1):
+        raise CheckError(f'headroom then shared in one cycle: {pools()}')
+    # a charge and two releases on one queue in the same cycle
+    start = bench.cycle
+    bench.release_plan = lambda b: [q, q] if b.cycle == start + 2 else []
+    expect(await verdict(bench, port=port, prio=prio, cells=3), True, None, 'charge with releases')
+    bench.release_plan = None
+    if pools() != (1, 3, 0, 0, 3):
+        raise CheckError(f'charge and releases summed: {pools()}')
+    await release(bench, q, 1, both=True)
+    if pools() != (1, 1, 0, 0, 1):
+        raise CheckError(f'two releases from shared: {pools()}')
+    await release(bench, q, 1, both=True)
+    if pools() != (0, 0, 0, 0, 0):
+        raise CheckError(f'shared then floor in one cycle: {pools()}')
+
+
+@cocotb.test()
+async def random_pools(dut):
+    """Random headers and releases on tight pools, every counter checked each cycle."""
+    ports = ports_of(dut)
+    rng = random.Random(SEED + 13)
+    clock = True
+    for round_ in range(4):
+        cfg = random_config(rng, ports, roomy=False)
+        bench = AdmissionBench(dut, cfg, SEED + 20 + round_, max_cycles=20000)
+        bench.check_internal = True
+        await bench.start(clock=clock)
+        clock = False
+        bench.release_plan = random_releases(0.45)
+
+        def traffic(b):
+            if not b.he_queue and b.rng.random() < 0.7:
+                b.send_header(b.header(port=b.rng.randrange(ports), prio=b.rng.randrange(8),
+                                       cells=b.rng.choice([1, 1, 2, 5, 20]), ecn=b.rng.randrange(4)))
+            if b.rng.random() < 0.03:
+                b.xoff[b.rng.randrange(b.nq)] ^= 1
+            if b.rng.random() < 0.01:
+                b.held = b.rng.choice([0, 0, CAP - 100, CAP - 10])
+
+        await bench.run(6000, driver=traffic)
+        bench.release_plan = None
+        await bench.drain()
+        dut._log.info(f'round {round_}: {bench.stats}')
+        if bench.stats['admit'] == 0 or bench.stats['drops'][DR_POOL] == 0:
+            raise CheckError(f'round {round_} reached too few cases: {bench.stats}')

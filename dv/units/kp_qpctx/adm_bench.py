@@ -1,0 +1,437 @@
+"""Drivers, monitor and scoreboard of the admission pipeline testbench.
+
+The bench samples every input and handshake of a cycle in the read-only
+phase, steps the model by that cycle and checks every output against the
+model's prediction for that exact cycle.
+"""
+
+import random
+from collections import deque
+
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from adm_model import (CNT_MAX, DEC, HE, PRIOS, AdmissionModel, Config, Op, QE, pack, unpack)
+
+CLOCK_PERIOD_PS = 3000
+INIT_CYCLES = 4096
+
+
+class CheckError(AssertionError):
+    pass
+
+
+def field_list(word, width, count):
+    mask = (1 << width) - 1
+    return [(word >> (i * width)) & mask for i in range(count)]
+
+
+def flat(values, width):
+    word = 0
+    for i, value in enumerate(values):
+        word |= (value & ((1 << width) - 1)) << (i * width)
+    return word
+
+
+class AdmissionBench:
+    def __init__(self, dut, cfg, seed, max_cycles):
+        self.dut = dut
+        self.cfg = cfg
+        self.ports = cfg.ports
+        self.nq = cfg.ports * PRIOS
+        self.rng = random.Random(seed)
+        self.model = AdmissionModel(cfg)
+        self.max_cycles = max_cycles
+        self.cycle = 0
+        self.pipe = deque([None] * 4, maxlen=4)
+        self.expect = {}
+        self.errors = []
+        # inputs held by the drivers, read by the monitor
+        self.he_queue = deque()
+        self.unch_queue = deque()
+        self.cr_queue = deque()
+        self.reg_queue = deque()
+        self.release_plan = None
+        self.xoff = [0] * self.nq
+        self.dropmode = [0] * self.nq
+        self.held = 0
+        self.now = 0
+        self.cnp_ready_prob = 1.0
+        self.responses = []
+        self.decisions = []
+        self.dut_decisions = []
+        self.dut_drops = []
+        self.dut_events = []
+        self.check_internal = False
+        self.stats = dict(hdr=0, admit=0, mark=0, cnp=0, cnp_drop=0, underflow=0, unknown=0,
+                          gen_mismatch=0, unch_mismatch=0, hdrm=0, drops=[0, 0, 0, 0], reads=0)
+
+    # setup
+    async def start(self, clock=True):
+        dut = self.dut
+        if clock:
+            Clock(dut.clk, CLOCK_PERIOD_PS, unit='ps').start()
+        self.drive_idle()
+        self.apply_config()
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+        for _ in range(INIT_CYCLES + 8):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if dut.qc_init_done.value == 1:
+                break
+            if int(dut.qc_unch_ready.value) or int(dut.qc_cr_ready.value) or int(dut.qc_reg_ready.value):
+                raise CheckError('a ready is high before the clear is done')
+        else:
+            raise CheckError('qc_init_done never rose')
+        await RisingEdge(dut.clk)
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.pa_he_valid.value = 0
+        dut.pa_he_data.value = 0
+        dut.lk_unch_valid.value = 0
+        dut.lk_unch_data.value = 0
+        dut.sc_cr_valid.value = 0
+        dut.sc_cr_data.value = 0
+        dut.cs_qp_req_valid.value = 0
+        dut.cs_qp_req_write.value = 0
+        dut.cs_qp_req_idx.value = 0
+        dut.cs_qp_req_data.value = 0
+        dut.lk_rel0_valid.value = 0
+        dut.lk_rel0_qid.value = 0
+        dut.lk_rel1_valid.value = 0
+        dut.lk_rel1_qid.value = 0
+        dut.lk_held_cells.value = 0
+        dut.pf_xoff.value = 0
+        dut.pf_drop_mode.value = 0
+        dut.cs_now_us.value = 0
+        dut.cnp_tready.value = 1
+
+    def apply_config(self):
+        dut = self.dut
+        cfg = self.cfg
+        dut.cs_lossless_mask.value = flat(cfg.lossless, 1)
+        dut.cs_headroom.value = flat(cfg.headroom, 15)
+        dut.cs_floor.value = flat(cfg.floor, 15)
+        dut.cs_alpha.value = flat(cfg.alpha, 4)
+        dut.cs_ecn_min.value = flat(cfg.ecn_min, 15)
+        dut.cs_ecn_max.value = flat(cfg.ecn_max, 15)
+        dut.cs_ecn_slope.value = flat(cfg.ecn_slope, 16)
+        dut.cs_shared_pool.value = cfg.shared_pool
+        dut.cs_qp_ecn_min.value = cfg.qp_ecn_min
+        dut.cs_qp_ecn_max.value = cfg.qp_ecn_max
+        dut.cs_qp_ecn_slope.value = cfg.qp_ecn_slope
+        dut.cs_cnp_interval.value = cfg.cnp_interval
+
+    # stimulus helpers
+    def header(self, port=0, prio=0, roce=0, qpn=0, ecn=0, cells=1, opcode=None, psn=None,
+               ipv=1, l3off=14):
+        return dict(port=port, prio=prio, roce=roce, qpn=qpn if roce else 0,
+                    opcode=self.rng.randrange(256) if opcode is None else opcode,
+                    psn=self.rng.randrange(1 << 24) if psn is None else psn,
+                    ipv=ipv, l3off=l3off, ecn=ecn, cells=cells)
+
+    def send_header(self, he):
+        self.he_queue.append(he)
+
+    def qp_write(self, idx, valid, tag, ovr_en=0, ovr_prio=0, limit=0):
+        data = pack(QE, dict(valid=valid, tag=tag, ovr_en=ovr_en, ovr_prio=ovr_prio, limit=limit))
+        self.reg_queue.append(dict(write=1, idx=idx, data=data))
+
+    def qp_read(self, idx):
+        self.reg_queue.append(dict(write=0, idx=idx, data=0))
+
+    # the cycle loop: drive, sample, step the model, check
+    async def run(self, cycles, driver=None):
+        dut = self.dut
+        for _ in range(cycles):
+            if self.cycle >= self.max_cycles:
+                raise CheckError(f'cycle watchdog: {self.max_cycles} cycles passed')
+            if driver is not None:
+                driver(self)
+            self.drive_cycle()
+            await ReadOnly()
+            self.sample_and_check()
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+        if self.errors:
+            raise CheckError('\n'.join(self.errors[:20]))
+
+    async def drain(self, limit=64):
+        """Run until every queued operation has left the pipeline."""
+        for _ in range(limit):
+            if not (self.he_queue or self.unch_queue or self.cr_queue or self.reg_queue):
+                break
+            await self.run(1)
+        await self.run(8)
+        if self.he_queue or self.unch_queue or self.cr_queue or self.reg_queue:
+            raise CheckError('operations still waiting after the drain')
+
+    def drive_cycle(self):
+        dut = self.dut
+        if self.he_queue:
+            he = self.he_queue[0]
+            dut.pa_he_valid.value = 1
+            dut.pa_he_data.value = pack(HE, he)
+        else:
+            dut.pa_he_valid.value = 0
+        if self.unch_queue:
+            u = self.unch_queue[0]
+            dut.lk_unch_valid.value = 1
+            dut.lk_unch_data.value = u['qpn'] | (u['gen'] << 24) | (u['cells'] << 28)
+        else:
+            dut.lk_unch_valid.value = 0
+        if self.cr_queue:
+            c = self.cr_queue[0]
+            dut.sc_cr_valid.value = 1
+            dut.sc_cr_data.value = c['qpn'] | (c['gen'] << 24) | (c['junk'] << 28) | (c['cells'] << 32)
+        else:
+            dut.sc_cr_valid.value = 0
+        if self.reg_queue:
+            r = self.reg_queue[0]
+            dut.cs_qp_req_valid.value = 1
+            dut.cs_qp_req_write.value = r['write']
+            dut.cs_qp_req_idx.value = r['idx']
+            dut.cs_qp_req_data.value = r['data']
+        else:
+            dut.cs_qp_req_valid.value = 0
+        releases = self.release_plan(self) if self.release_plan else []
+        self.releases = releases
+        dut.lk_rel0_valid.value = 1 if len(releases) > 0 else 0
+        dut.lk_rel0_qid.value = releases[0] if len(releases) > 0 else 0
+        dut.lk_rel1_valid.value = 1 if len(releases) > 1 else 0
+        dut.lk_rel1_qid.value = releases[1] if len(releases) > 1 else 0
+        dut.lk_held_cells.value = self.held
+        dut.pf_xoff.value = flat(self.xoff, 1)
+        dut.pf_drop_mode.value = flat(self.dropmode, 1)
+        dut.cs_now_us.value = self.now
+        self.cnp_ready = 1 if self.rng.random() < self.cnp_ready_prob else 0
+        dut.cnp_tready.value = self.cnp_ready
+
+    def error(self, text):
+        self.errors.append(f'cycle {self.cycle}: {text}')
+
+    def sample_and_check(self):
+        dut = self.dut
+        model = self.model
+        t = self.cycle
+
+        # grants of this cycle, in arbiter order
+        he_valid = int(dut.pa_he_valid.value)
+        unch_go = int(dut.lk_unch_valid.value) and int(dut.qc_unch_ready.value)
+        cr_go = int(dut.sc_cr_valid.value) and int(dut.qc_cr_ready.value)
+        reg_go = int(dut.cs_qp_req_valid.value) and int(dut.qc_reg_ready.value)
+        if he_valid and (int(dut.qc_unch_ready.value) or int(dut.qc_cr_ready.value) or
+                         int(dut.qc_reg_ready.value)):
+            self.error('a side ready is high with a header event')
+        if int(dut.qc_cr_ready.value) and int(dut.lk_unch_valid.value):
+            self.error('credit ready while a rollback waits')
+        if int(dut.qc_reg_ready.value) and (int(dut.lk_unch_valid.value) or int(dut.sc_cr_valid.value)):
+            self.error('register ready while a rollback or credit waits')
+        op = None
+        if he_valid:
+            op = Op('hdr', dict(self.he_queue.popleft()))
+            self.stats['hdr'] += 1
+        elif unch_go:
+            op = Op('unch', dict(self.unch_queue.popleft()))
+        elif cr_go:
+            op = Op('credit', dict(self.cr_queue.popleft()))
+        elif reg_go:
+            r = self.reg_queue.popleft()
+            op = Op('write' if r['write'] else 'read', dict(r))
+        op2 = self.pipe[1]
+        op3 = self.pipe[2]
+        self.pipe.appendleft(op)
+
+        # outputs of this cycle predicted earlier
+        self.check_outputs(t)
+
+        # cnp stream, popped with the fifo state at the start of the cycle
+        cnp_valid = int(dut.cnp_tvalid.value)
+        if cnp_valid != int(model.fifo_count > 0):
+            self.error(f'cnp_tvalid {cnp_valid} with {model.fifo_count} requests queued')
+        pop = cnp_valid and self.cnp_ready
+        if pop and model.fifo:
+            want = model.fifo[0]
+            got = int(dut.cnp_tdata.value)
+            if got != want:
+                self.error(f'cnp_tdata {got:#x}, expected {want:#x}')
+
+        # model step: stage 3 of the older operation, then stage 2 of the younger
+        if op3 is not None:
+            model.op_s3(op3, self.now)
+        if op2 is not None:
+            model.op_s2(op2, self.xoff, self.dropmode, self.held)
+        model.charge_and_release(op2, self.releases)
+        push = op3 is not None and op3.kind == 'hdr' and op3.result['cnp_req']
+        if pop:
+            model.fifo.popleft()
+        if push:
+            model.fifo.append(op3.data['qpn'] | (op3.data['port'] << 24))
+        model.fifo_count += int(push) - int(bool(pop))
+
+        # predictions for the next cycle
+        nxt = dict(pools=(list(model.fu), list(model.su), list(model.hu), list(model.hpu), model.st),
+                   occ=list(model.occ), hdrm_nz=[int(h != 0) for h in model.hu], ct=model.ct,
+                   gev=[0] * 4, ev=[[0] * 6 for _ in range(self.ports)], dec=None, rsp=None,
+                   enq=None, drop=None, lossless_int=0)
+        if op2 is not None:
+            nxt['gev'] = list(op2.result['gev'])
+            if op2.kind == 'hdr':
+                res = op2.result
+                if res['admit']:
+                    nxt['enq'] = (res['q'], int(res['to_hdrm'] and res['r'] > 0))
+                    if res['to_hdrm'] and res['r'] > 0:
+                        self.stats['hdrm'] += 1
+                if res['drop'] is not None:
+                    nxt['drop'] = (res['q'], res['drop'])
+                    self.stats['drops'][res['drop']] += 1
+                nxt['lossless_int'] = int(res['lossless_int'])
+            for k, name in ((0, 'unknown'), (1, 'gen_mismatch'), (2, 'underflow'), (3, 'unch_mismatch')):
+                self.stats[name] += op2.result['gev'][k]
+        if op3 is not None:
+            if op3.kind == 'hdr':
+                nxt['dec'] = model.decision(op3)
+                port, bits = model.events(op3)
+                nxt['ev'][port] = bits
+                self.stats['admit'] += int(op3.result['admit'])
+                self.stats['mark'] += int(op3.result['mark'])
+                self.stats['cnp'] += int(op3.result['cnp_req'])
+                self.stats['cnp_drop'] += int(op3.result['cnp_drop'])
+                self.decisions.append((op3.data, op3.result))
+            elif op3.kind in ('read', 'write'):
+                nxt['rsp'] = op3.result['rsp']
+                self.stats['reads'] += 1
+        self.expect[t + 1] = nxt
+
+    def check_outputs(self, t):
+        dut = self.dut
+        exp = self.expect.pop(t, None)
+        if exp is None:
+            return
+        occ = field_list(int(dut.ad_pp_occ.value), 15, self.nq)
+        if occ != exp['occ']:
+            self.error(f'ad_pp_occ {occ}, expected {exp["occ"]}')
+        hnz = field_list(int(dut.ad_pp_hdrm_nz.value), 1, self.nq)
+        if hnz != exp['hdrm_nz']:
+            self.error(f'ad_pp_hdrm_nz {hnz}, expected {exp["hdrm_nz"]}')
+        if int(dut.ad_charged.value) != exp['ct']:
+            self.error(f'ad_charged {int(dut.ad_charged.value)}, expected {exp["ct"]}')
+        gev = field_list(int(dut.ad_gev.value), 1, 4)
+        if gev != exp['gev']:
+            self.error(f'ad_gev {gev}, expected {exp["gev"]}')
+        ev = [field_list(w, 1, 6) for w in field_list(int(dut.ad_ev.value), 6, self.ports)]
+        if any(any(bits) for bits in ev):
+            self.dut_events.append(ev)
+        if ev != exp['ev']:
+            self.error(f'ad_ev {ev}, expected {exp["ev"]}')
+        dec_valid = int(dut.ad_dec_valid.value)
+        if exp['dec'] is None:
+            if dec_valid:
+                self.error('unexpected decision')
+        elif not dec_valid:
+            self.error('missing decision')
+        else:
+            got = int(dut.ad_dec_data.value)
+            self.dut_decisions.append(unpack(DEC, got))
+            want = exp['dec']
+            if got != want:
+                g, w = unpack(DEC, got), unpack(DEC, want)
+                diff = {k: (g[k], w[k]) for k in g if g[k] != w[k]}
+                self.error(f'decision fields differ (got, expected): {diff}')
+        rsp_valid = int(dut.qc_reg_rsp_valid.value)
+        if exp['rsp'] is None:
+            if rsp_valid:
+                self.error('unexpected register response')
+        elif not rsp_valid:
+            self.error('missing register response')
+        else:
+            got = int(dut.qc_reg_rsp_data.value)
+            want = exp['rsp']
+            if got != want:
+                g, w = unpack(QE, got), unpack(QE, want)
+                diff = {k: (g[k], w[k]) for k in g if g[k] != w[k]}
+                # the sweep may have cleared a flag whose interval had passed
+                sweep_only = (set(diff) == {'recent'} and w['recent'] == 1 and
+                              (self.now - w['last']) % 8192 >= self.cfg.cnp_interval)
+                if not sweep_only:
+                    self.error(f'register response fields differ (got, expected): {diff}')
+            self.responses.append(got)
+        if self.check_internal:
+            got = self.read_pools()
+            if got != exp['pools']:
+                self.error(f'pool counters (floor, shared, headroom, port headroom, shared total) '
+                           f'{got}, expected {exp["pools"]}')
+        enq_valid = int(dut.ad_enq_valid.value)
+        if exp['enq'] is None:
+            if enq_valid:
+                self.error('unexpected ad_enq_valid')
+        elif not enq_valid:
+            self.error('missing ad_enq_valid')
+        else:
+            got = (int(dut.ad_enq_qid.value), int(dut.ad_enq_hdrm.value))
+            if got != exp['enq']:
+                self.error(f'enqueue report {got}, expected {exp["enq"]}')
+        drop_valid = int(dut.ad_drop_valid.value)
+        if exp['drop'] is None:
+            if drop_valid:
+                self.error('unexpected ad_drop_valid')
+        elif not drop_valid:
+            self.error('missing ad_drop_valid')
+        else:
+            got = (int(dut.ad_drop_qid.value), int(dut.ad_drop_reason.value))
+            self.dut_drops.append(got)
+            if got != exp['drop']:
+                self.error(f'drop report {got}, expected {exp["drop"]}')
+        if int(dut.ad_int_lossless.value) != exp['lossless_int']:
+            self.error(f'ad_int_lossless {int(dut.ad_int_lossless.value)}, expected {exp["lossless_int"]}')
+
+
+    def read_pools(self):
+        admit = self.dut.u_admit
+        fu, su, hu = [], [], []
+        for q in range(self.nq):
+            block = admit.g_queue[q]
+            fu.append(int(block.fu.value))
+            su.append(int(block.su.value))
+            hu.append(int(block.hu.value))
+        hpu = [int(admit.g_port[p].hpu.value) for p in range(self.ports)]
+        return (fu, su, hu, hpu, int(admit.ad_shared_total.value))
+
+
+# release plans
+def random_releases(prob):
+    """Release cells that the counters shown now hold, at most two a cycle."""
+    def plan(bench):
+        out = []
+        avail = list(bench.model.occ)
+        for _ in range(2):
+            if bench.rng.random() < prob:
+                busy = [q for q in range(bench.nq) if avail[q] > 0]
+                if busy:
+                    q = bench.rng.choice(busy)
+                    avail[q] -= 1
+                    out.append(q)
+        return out
+    return plan
+
+
+def random_config(rng, ports, roomy=True):
+    nq = ports * PRIOS
+    cfg = Config(ports=ports)
+    cfg.lossless = [rng.randrange(2) for _ in range(nq)]
+    cfg.headroom = [rng.choice([0, 8, 40, 200]) for _ in range(ports)]
+    cfg.floor = [rng.choice([0, 2, 10, 30]) for _ in range(nq)]
+    cfg.alpha = [rng.randrange(-8, 8) for _ in range(nq)]
+    cfg.shared_pool = rng.choice([0, 50, 300, 2000]) if roomy else rng.choice([0, 20, 60])
+    cfg.ecn_min = [rng.choice([0, 5, 20, CNT_MAX]) for _ in range(nq)]
+    cfg.ecn_max = [m + rng.choice([0, 3, 40, 400]) if m != CNT_MAX else CNT_MAX for m in cfg.ecn_min]
+    cfg.ecn_max = [min(m, CNT_MAX) for m in cfg.ecn_max]
+    cfg.ecn_slope = [rng.choice([0, 1, 300, 5000, 65535]) for _ in range(nq)]
+    cfg.qp_ecn_min = rng.choice([0, 10, CNT_MAX])
+    cfg.qp_ecn_max = min(cfg.qp_ecn_min + rng.choice([5, 50, 500]), CNT_MAX)
+    cfg.qp_ecn_slope = rng.choice([0, 7, 2000, 65535])
+    cfg.cnp_interval = rng.choice([0, 1, 3, 20])
+    return cfg

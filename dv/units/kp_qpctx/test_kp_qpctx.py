@@ -1,0 +1,238 @@
+"""QP context tests: every operation kind on shared and separate entries."""
+
+import random
+
+import cocotb
+
+from adm_bench import AdmissionBench, CheckError, random_config, random_releases
+from adm_model import CE, ECT0, ECT1, QE, Config, unpack
+
+SEED = 20261
+
+
+def ports_of(dut):
+    return int(dut.NUM_PORTS.value)
+
+
+class Traffic:
+    """Random operations on a few QP indices, so that most meet in flight."""
+
+    def __init__(self, bench, indices, tags, he_prob=0.6, side_prob=0.25, reg_prob=0.02):
+        self.bench = bench
+        self.indices = indices
+        self.tags = tags
+        self.he_prob = he_prob
+        self.side_prob = side_prob
+        self.reg_prob = reg_prob
+        self.owed = {}
+
+    def qpn(self):
+        rng = self.bench.rng
+        return (rng.choice(self.tags) << 12) | rng.choice(self.indices)
+
+    def __call__(self, bench):
+        rng = bench.rng
+        # credits owed for admitted packets
+        for he, res in bench.decisions:
+            if res['admit'] and res['known']:
+                key = (he['qpn'], res['gen'])
+                self.owed[key] = self.owed.get(key, 0) + he['cells']
+        bench.decisions.clear()
+
+        if not bench.he_queue and rng.random() < self.he_prob:
+            roce = rng.random() < 0.85
+            he = bench.header(port=rng.randrange(bench.ports), prio=rng.randrange(8), roce=int(roce),
+                              qpn=self.qpn(), ecn=rng.choice([0, ECT0, ECT1, CE]),
+                              cells=rng.choice([1, 1, 2, 3, 17, 144]),
+                              ipv=rng.choice([1, 2]), l3off=rng.choice([14, 18, 22]))
+            bench.send_header(he)
+        if not bench.unch_queue and rng.random() < self.side_prob / 3:
+            if self.owed and rng.random() < 0.7:
+                (qpn, gen), cells = rng.choice(sorted(self.owed.items()))
+                take = min(cells, rng.choice([1, 2, 17, 200]))
+            else:
+                qpn, gen, take = self.qpn(), rng.randrange(16), rng.randrange(1, 256)
+            bench.unch_queue.append(dict(qpn=qpn, gen=gen, cells=take))
+        if not bench.cr_queue and rng.random() < self.side_prob:
+            if self.owed and rng.random() < 0.8:
+                (qpn, gen), cells = rng.choice(sorted(self.owed.items()))
+                take = rng.choice([1, cells, cells + 3, rng.randrange(1, cells + 1)])
+                self.owed[(qpn, gen)] = max(cells - take, 0)
+                if self.owed[(qpn, gen)] == 0:
+                    del self.owed[(qpn, gen)]
+            else:
+                qpn, gen, take = self.qpn(), rng.randrange(16), rng.randrange(0, 1 << 16)
+            bench.cr_queue.append(dict(qpn=qpn, gen=gen, cells=take, junk=rng.randrange(16)))
+        if not bench.reg_queue and rng.random() < self.reg_prob:
+            idx = rng.choice(self.indices)
+            pick = rng.random()
+            if pick < 0.4:
+                bench.qp_read(idx)
+            elif pick < 0.6:
+                bench.qp_write(idx, 0, rng.choice(self.tags))
+            else:
+                bench.qp_write(idx, 1, rng.choice(self.tags), ovr_en=rng.randrange(2),
+                               ovr_prio=rng.randrange(8), limit=rng.choice([0, 0, 5, 40, 300]))
+        if rng.random() < 0.01:
+            bench.now += 1
+        if rng.random() < 0.02:
+            bench.held = rng.choice([0, 0, 0, 10, 15000, 16000])
+        if rng.random() < 0.02:
+            q = rng.randrange(bench.nq)
+            bench.xoff[q] ^= 1
+        if rng.random() < 0.002:
+            q = rng.randrange(bench.nq)
+            bench.dropmode[q] = 1
+        elif rng.random() < 0.01:
+            bench.dropmode = [0] * bench.nq
+
+
+async def setup(dut, seed, cfg=None, max_cycles=200000):
+    ports = ports_of(dut)
+    bench = AdmissionBench(dut, cfg or Config(ports=ports, shared_pool=2000), seed, max_cycles)
+    await bench.start()
+    return bench
+
+
+async def install(bench, idx, tag, **kw):
+    bench.qp_write(idx, 1, tag, **kw)
+    await bench.drain()
+
+
+async def read_entry(bench, idx):
+    bench.qp_read(idx)
+    before = len(bench.responses)
+    await bench.drain()
+    assert len(bench.responses) == before + 1
+    return unpack(QE, bench.responses[-1])
+
+
+@cocotb.test()
+async def back_to_back_charges(dut):
+    """Frames of one QP at distances of one to four cycles lose no charge."""
+    bench = await setup(dut, SEED)
+    await install(bench, 9, 3)
+    total = 0
+    for gap in (1, 2, 3, 4):
+        for _ in range(12):
+            bench.send_header(bench.header(roce=1, qpn=(3 << 12) | 9, cells=1))
+            total += 1
+            await bench.run(gap)
+        await bench.drain()
+        entry = await read_entry(bench, 9)
+        if entry['occ'] != total:
+            raise CheckError(f'gap {gap}: occupancy {entry["occ"]}, expected {total}')
+    # credits right behind charges
+    for gap in (1, 2, 3, 4):
+        bench.send_header(bench.header(roce=1, qpn=(3 << 12) | 9, cells=2))
+        await bench.run(gap)
+        bench.cr_queue.append(dict(qpn=(3 << 12) | 9, gen=1, cells=1, junk=0))
+        total += 1
+        await bench.drain()
+    entry = await read_entry(bench, 9)
+    if entry['occ'] != total:
+        raise CheckError(f'occupancy {entry["occ"]} after credits, expected {total}')
+
+
+@cocotb.test()
+async def remove_and_reinstall(dut):
+    """Removal and reinstall with operations in flight, and the generation rules."""
+    bench = await setup(dut, SEED + 1)
+    qpn = (7 << 12) | 33
+    await install(bench, 33, 7, limit=100)
+    for _ in range(4):
+        bench.send_header(bench.header(roce=1, qpn=qpn, cells=3))
+        await bench.run(1)
+    # remove while the charges are in flight, then reinstall the same tag
+    bench.qp_write(33, 0, 7)
+    bench.qp_write(33, 1, 7, limit=100)
+    for _ in range(4):
+        bench.send_header(bench.header(roce=1, qpn=qpn, cells=3))
+        await bench.run(2)
+    await bench.drain()
+    entry = await read_entry(bench, 33)
+    if entry['gen'] != 2 or entry['valid'] != 1:
+        raise CheckError(f'reinstall gave {entry}')
+    old_gen_charge = entry['occ']
+    # the old generation's credit and rollback must not touch the new QP
+    bench.cr_queue.append(dict(qpn=qpn, gen=1, cells=5, junk=0))
+    bench.unch_queue.append(dict(qpn=qpn, gen=1, cells=5))
+    await bench.drain()
+    entry = await read_entry(bench, 33)
+    if entry['occ'] != old_gen_charge:
+        raise CheckError('an old-generation return changed the new QP')
+    if bench.stats['gen_mismatch'] != 1 or bench.stats['unch_mismatch'] != 1:
+        raise CheckError(f'mismatch events {bench.stats}')
+    # unknown QP credit, tag change, underflow
+    bench.cr_queue.append(dict(qpn=(8 << 12) | 33, gen=2, cells=1, junk=0))
+    bench.cr_queue.append(dict(qpn=qpn, gen=2, cells=old_gen_charge + 10, junk=0))
+    await bench.drain()
+    if bench.stats['unknown'] != 1 or bench.stats['underflow'] != 1:
+        raise CheckError(f'credit events {bench.stats}')
+    entry = await read_entry(bench, 33)
+    if entry['occ'] != 0:
+        raise CheckError('underflow did not clamp at zero')
+    bench.qp_write(33, 1, 8)
+    await bench.drain()
+    entry = await read_entry(bench, 33)
+    if entry['gen'] != 3 or entry['tag'] != 8:
+        raise CheckError(f'tag change gave {entry}')
+
+
+@cocotb.test()
+async def random_operations(dut):
+    """Random operations of every kind, mostly on three shared entries."""
+    ports = ports_of(dut)
+    for round_ in range(3):
+        seed = SEED + 10 + round_
+        cfg = random_config(random.Random(seed), ports)
+        bench = AdmissionBench(dut, cfg, seed, max_cycles=60000)
+        await bench.start(clock=(round_ == 0))
+        for idx in (5, 6, 7):
+            for tag in (1,):
+                bench.qp_write(idx, 1, tag, limit=bench.rng.choice([0, 30]))
+        await bench.drain()
+        traffic = Traffic(bench, indices=[5, 6, 7, 4095], tags=[1, 2])
+        bench.release_plan = random_releases(0.3)
+        bench.cnp_ready_prob = (1.0, 0.2, 0.05)[round_]
+        await bench.run(15000, driver=traffic)
+        bench.release_plan = None
+        await bench.drain()
+        dut._log.info(f'round {round_}: {bench.stats}')
+        s = bench.stats
+        for name in ('admit', 'unknown', 'gen_mismatch', 'underflow', 'unch_mismatch', 'reads'):
+            if s[name] == 0:
+                raise CheckError(f'round {round_}: no {name} case was reached')
+
+
+@cocotb.test()
+async def sweep_clears_recent(dut):
+    """The ageing sweep clears the recent flag before the 13-bit time wraps."""
+    ports = ports_of(dut)
+    cfg = Config(ports=ports, shared_pool=100, cnp_interval=50)
+    bench = AdmissionBench(dut, cfg, SEED + 3, max_cycles=300000)
+    await bench.start()
+    qpn = (1 << 12) | 77
+    await install(bench, 77, 1)
+    bench.now = 1000
+    bench.send_header(bench.header(roce=1, qpn=qpn, ecn=CE))
+    await bench.drain()
+    if bench.stats['cnp'] != 1:
+        raise CheckError('first CE frame made no CNP request')
+    bench.now = 1010
+    bench.send_header(bench.header(roce=1, qpn=qpn, ecn=CE))
+    await bench.drain()
+    if bench.stats['cnp'] != 1:
+        raise CheckError('CNP requested inside the interval')
+    # let a whole sweep pass after the interval, then wrap the time
+    bench.now = 1100
+    await bench.run(70000)
+    entry = await read_entry(bench, 77)
+    if entry['recent'] != 0:
+        raise CheckError('the sweep did not clear the recent flag')
+    bench.model.qp[77].recent = 0
+    bench.now = 1000 + 8192 + 5
+    bench.send_header(bench.header(roce=1, qpn=qpn, ecn=CE))
+    await bench.drain()
+    if bench.stats['cnp'] != 2:
+        raise CheckError('CNP suppressed after the time wrapped')
