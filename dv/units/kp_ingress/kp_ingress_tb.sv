@@ -1,0 +1,60 @@
+// the receive clock enable of each port as the power controller makes it:
+// tvalid of the port, the unit's own busy flag, or another unit
+module kp_ingress_tb #(
+    parameter NUM_PORTS = 1,
+    parameter MAC_W = 512
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic [ NUM_PORTS*MAC_W-1:0] mac_rx_tdata,
+    input  logic [NUM_PORTS*MAC_W/8-1:0] mac_rx_tkeep,
+    input  logic [       NUM_PORTS-1:0] mac_rx_tvalid,
+    output logic [       NUM_PORTS-1:0] mac_rx_tready,
+    input  logic [       NUM_PORTS-1:0] mac_rx_tlast,
+    input  logic [       NUM_PORTS-1:0] mac_rx_tuser,
+    input  logic [       NUM_PORTS-1:0] cs_port_en,
+    input  logic [    NUM_PORTS*14-1:0] cs_max_frame,
+    input  logic                        cs_rx_hold,
+    input  logic [       NUM_PORTS-1:0] clk_en_extra,
+    output logic                        ig_cell_valid,
+    output logic [                511:0] ig_cell_data,
+    output logic [                  1:0] ig_cell_port,
+    output logic                        ig_cell_first,
+    output logic                        ig_cell_last,
+    output logic [                  6:0] ig_cell_bytes,
+    output logic [                  2:0] ig_cell_err,
+    output logic [       NUM_PORTS-1:0] ig_busy,
+    output logic [     NUM_PORTS*5-1:0] ig_ev,
+    output logic [       NUM_PORTS-1:0] cs_rx_clk_en
+);
+
+  assign cs_rx_clk_en = mac_rx_tvalid | ig_busy | clk_en_extra;
+
+  kp_ingress #(
+      .NUM_PORTS(NUM_PORTS),
+      .MAC_W    (MAC_W)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mac_rx_tdata (mac_rx_tdata),
+      .mac_rx_tkeep (mac_rx_tkeep),
+      .mac_rx_tvalid(mac_rx_tvalid),
+      .mac_rx_tready(mac_rx_tready),
+      .mac_rx_tlast (mac_rx_tlast),
+      .mac_rx_tuser (mac_rx_tuser),
+      .cs_port_en   (cs_port_en),
+      .cs_max_frame (cs_max_frame),
+      .cs_rx_hold   (cs_rx_hold),
+      .cs_rx_clk_en (cs_rx_clk_en),
+      .ig_cell_valid(ig_cell_valid),
+      .ig_cell_data (ig_cell_data),
+      .ig_cell_port (ig_cell_port),
+      .ig_cell_first(ig_cell_first),
+      .ig_cell_last (ig_cell_last),
+      .ig_cell_bytes(ig_cell_bytes),
+      .ig_cell_err  (ig_cell_err),
+      .ig_busy      (ig_busy),
+      .ig_ev        (ig_ev)
+  );
+
+endmodule

@@ -1,0 +1,262 @@
+"""Receive stage: cell streams, error flags, enable and reset rules, and the KP4 merge."""
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from ingress_bench import (CELL_BYTES, EV_FCS, EV_NAMES, EV_OVERSIZE, EV_RUNT, EV_RX, EV_SYNC, IngressBench,
+                           aborted_cells, compare, expected_cells, frame_bytes, paced_gap)
+
+
+async def synced(dut, seed, enable=True):
+    """Reset, one frame per port while disabled to find the frame boundary, then enable."""
+    bench = IngressBench(dut, seed)
+    await bench.start(port_en=0)
+    for port in range(bench.num_ports):
+        bench.send(port, frame_bytes(bench.rng, 70))
+    await bench.drain()
+    for port in range(bench.num_ports):
+        assert bench.take_cells(port) == [], "a frame passed while the port was disabled"
+        assert bench.take_events(port) == [0] * 5, "a disabled port counted a frame"
+    if enable:
+        bench.set_port_en((1 << bench.num_ports) - 1)
+    return bench
+
+
+def check_port(bench, port, want_cells, want_events):
+    compare(port, bench.take_cells(port), want_cells)
+    got = bench.take_events(port)
+    assert got == want_events, f"port {port}: events {dict(zip(EV_NAMES, got))}, expected {dict(zip(EV_NAMES, want_events))}"
+
+
+def add_events(total, events):
+    for index, value in enumerate(events):
+        total[index] += value
+
+
+@cocotb.test()
+async def tready_after_reset(dut):
+    """Ready is low only in reset and while held, and high in the first cycle after reset."""
+    bench = IngressBench(dut, 1)
+    await bench.start(port_en=0, reset_cycles=4)
+    await bench.wait(3)
+    bench.hold = 1
+    bench.apply()
+    await bench.wait(3)
+    bench.hold = 0
+    bench.apply()
+    await bench.wait(3)
+    full = (1 << bench.num_ports) - 1
+    log = bench.tready_log
+    first_out = next(index for index, (_, rst_n, _) in enumerate(log) if rst_n)
+    for cycle, rst_n, tready in log[:first_out]:
+        assert tready == 0, f"tready high in reset at cycle {cycle}"
+    assert log[first_out][2] == full, "tready low in the first cycle after reset"
+    held = [tready for _, _, tready in log[first_out + 3:first_out + 6]]
+    assert held == [0, 0, 0], f"tready while held: {held}"
+    assert log[-1][2] == full
+
+
+@cocotb.test()
+async def runts_fcs_and_sizes(dut):
+    """Frames from 16 to 1600 bytes with and without the FCS error flag."""
+    bench = await synced(dut, 2)
+    lengths = [16, 60, 63, 64, 65, 79, 80, 127, 128, 129, 191, 192, 193, 1500, 1600]
+    for port in range(bench.num_ports):
+        want_cells, want_events = [], [0] * 5
+        for length in lengths:
+            for tuser in (False, True):
+                frame = frame_bytes(bench.rng, length)
+                bench.send(port, frame, tuser=tuser, gap_after=bench.rng.randrange(3))
+                cells, events = expected_cells(frame, 9216, tuser)
+                want_cells += cells
+                add_events(want_events, events)
+        await bench.drain()
+        check_port(bench, port, want_cells, want_events)
+        assert want_events[EV_RUNT] == 6 and want_events[EV_FCS] == len(lengths) * 1 - 3
+
+
+@cocotb.test()
+async def oversize_cut(dut):
+    """A frame over the port's maximum is cut at the maximum and flagged."""
+    bench = await synced(dut, 3)
+    for max_frame in (64, 100, 1518, 9216, 128):
+        for port in range(bench.num_ports):
+            bench.set_max_frame(port, max_frame)
+        await bench.wait(2)
+        for port in range(bench.num_ports):
+            want_cells, want_events = [], [0] * 5
+            for length in (max_frame - 1, max_frame, max_frame + 1, max_frame + 15, max_frame + 64, 2 * max_frame):
+                tuser = bench.rng.random() < 0.5
+                frame = frame_bytes(bench.rng, length)
+                bench.send(port, frame, tuser=tuser, beat_gap_rate=0.2)
+                cells, events = expected_cells(frame, max_frame, tuser)
+                want_cells += cells
+                add_events(want_events, events)
+            await bench.drain()
+            check_port(bench, port, want_cells, want_events)
+            assert want_events[EV_OVERSIZE] == 4
+
+
+@cocotb.test()
+async def disable_mid_frame(dut):
+    """Disabling a port inside a frame ends it with an abort cell; the next frame is whole."""
+    bench = await synced(dut, 4)
+    full = (1 << bench.num_ports) - 1
+    for port in range(bench.num_ports):
+        for delay in range(0, 30, 3):
+            frame = frame_bytes(bench.rng, 3000)
+            item = bench.send(port, frame, beat_gap_rate=0.3)
+            while not item.accepted:
+                await FallingEdge(dut.clk)
+            await bench.wait(delay)
+            bench.set_port_en(full & ~(1 << port))
+            await bench.drain()
+            bench.set_port_en(full)
+            received = b"".join(frame[offset:offset + size] for offset, size, enabled in item.accepted if enabled)
+            assert len(received) < len(frame), "the frame ended before the port was disabled"
+            want = aborted_cells(received, bench.beat_bytes)
+            check_port(bench, port, want, [1, 0, 0, 0, 0])
+            # the next frame arrives whole
+            frame = frame_bytes(bench.rng, 130)
+            bench.send(port, frame)
+            await bench.drain()
+            cells, events = expected_cells(frame, 9216)
+            check_port(bench, port, cells, events)
+
+
+@cocotb.test()
+async def enable_mid_frame(dut):
+    """A port enabled inside a frame discards it to tlast and counts it; between frames it loses nothing."""
+    bench = await synced(dut, 5, enable=False)
+    full = (1 << bench.num_ports) - 1
+    for port in range(bench.num_ports):
+        # a frame that starts and ends while disabled is neither passed nor counted
+        bench.send(port, frame_bytes(bench.rng, 300))
+        await bench.drain()
+        check_port(bench, port, [], [0] * 5)
+        # enabled inside the frame
+        item = bench.send(port, frame_bytes(bench.rng, 900), beat_gap_rate=0.2)
+        while len(item.accepted) < 3:
+            await FallingEdge(dut.clk)
+        bench.set_port_en(1 << port)
+        await bench.drain()
+        check_port(bench, port, [], [0, 0, 0, 0, 1])
+        # enabled between frames
+        frame = frame_bytes(bench.rng, 200)
+        bench.send(port, frame)
+        await bench.drain()
+        cells, events = expected_cells(frame, 9216)
+        check_port(bench, port, cells, events)
+        bench.set_port_en(0)
+        await bench.wait(2)
+    bench.set_port_en(full)
+
+
+@cocotb.test()
+async def reset_mid_frame(dut):
+    """The MAC holds a frame across reset; its tail is discarded and counted, the next frame passes."""
+    bench = await synced(dut, 6)
+    frame = frame_bytes(bench.rng, 1000)
+    items = [bench.send(port, frame, beat_gap_rate=0.1) for port in range(bench.num_ports)]
+    while any(len(item.accepted) < 3 for item in items):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await bench.wait(5)
+    for port in range(bench.num_ports):
+        bench.take_cells(port)
+        bench.take_events(port)
+    dut.rst_n.value = 1
+    nexts = []
+    for port in range(bench.num_ports):
+        nxt = frame_bytes(bench.rng, 150)
+        bench.send(port, nxt)
+        nexts.append(nxt)
+    await bench.drain()
+    for port in range(bench.num_ports):
+        cells, events = expected_cells(nexts[port], 9216)
+        events[EV_SYNC] = 1
+        check_port(bench, port, cells, events)
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """Back-to-back frames at one beat per cycle: the cell bus never leaves a bubble."""
+    bench = await synced(dut, 7)
+    if bench.num_ports == 1:
+        lengths = [65] * 200 + [64] * 50 + [129] * 50
+    else:
+        lengths = [64] * 120 + [128] * 40
+    want = {}
+    for port in range(bench.num_ports):
+        want[port] = []
+        for length in lengths:
+            frame = frame_bytes(bench.rng, length)
+            bench.send(port, frame)
+            want[port] += expected_cells(frame, 9216)[0]
+    await bench.drain()
+    for port in range(bench.num_ports):
+        compare(port, bench.take_cells(port), want[port])
+    cycles = bench.bus_cycles
+    busy_span = cycles[-1] - cycles[0] + 1
+    assert busy_span == len(cycles), f"{len(cycles)} cells took {busy_span} cycles"
+
+
+@cocotb.test()
+async def merge_random(dut):
+    """Every port at once with random lengths, gaps and flags at line rate, each stream checked."""
+    bench = await synced(dut, 8)
+    rng = bench.rng
+    want = {}
+    totals = {}
+    for port in range(bench.num_ports):
+        bench.max_frame[port] = rng.choice((1518, 9216, 2000))
+        want[port] = []
+        totals[port] = [0] * 5
+    bench.apply()
+    await bench.wait(2)
+    for port in range(bench.num_ports):
+        for _ in range(150 if bench.num_ports > 1 else 300):
+            choice = rng.random()
+            if choice < 0.6:
+                length = rng.randrange(60, 200)
+            elif choice < 0.9:
+                length = rng.randrange(200, 1600)
+            else:
+                length = rng.randrange(1600, 9300)
+            tuser = rng.random() < 0.05
+            frame = frame_bytes(rng, length)
+            gap = paced_gap(length, bench.beat_bytes) if bench.num_ports > 1 else 0
+            bench.send(port, frame, tuser=tuser, gap_after=gap + rng.randrange(4),
+                       beat_gap_rate=0.05 if rng.random() < 0.2 else 0.0)
+            cells, events = expected_cells(frame, bench.max_frame[port], tuser)
+            want[port] += cells
+            add_events(totals[port], events)
+    await bench.drain(limit=400_000)
+    for port in range(bench.num_ports):
+        check_port(bench, port, want[port], totals[port])
+    assert sum(cell.last for port in want for cell in want[port]) > 100
+
+
+@cocotb.test()
+async def clock_enable_from_other_units(dut):
+    """Other units keeping the port clocks running changes nothing."""
+    bench = await synced(dut, 9)
+    rng = bench.rng
+    want = {port: [] for port in range(bench.num_ports)}
+    totals = {port: [0] * 5 for port in range(bench.num_ports)}
+    for port in range(bench.num_ports):
+        for _ in range(40):
+            frame = frame_bytes(rng, rng.randrange(40, 400))
+            tuser = rng.random() < 0.2
+            bench.send(port, frame, tuser=tuser, gap_after=paced_gap(len(frame), bench.beat_bytes))
+            cells, events = expected_cells(frame, 9216, tuser)
+            want[port] += cells
+            add_events(totals[port], events)
+    for _ in range(3000):
+        await FallingEdge(dut.clk)
+        dut.clk_en_extra.value = rng.randrange(1 << bench.num_ports)
+    dut.clk_en_extra.value = 0
+    await bench.drain()
+    for port in range(bench.num_ports):
+        check_port(bench, port, want[port], totals[port])
+    assert CELL_BYTES == 64 and EV_RX == 0
