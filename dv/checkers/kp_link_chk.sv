@@ -1,0 +1,167 @@
+module kp_link_chk #(
+    parameter int NUM_PORTS = 1,
+    parameter int BANKS = 8,
+    parameter int ROWS = 2048
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic bf_wr_valid,
+    input logic bf_wr_write,
+    input logic [$clog2(BANKS)+$clog2(ROWS)-1:0] bf_wr_cell,
+    input logic bf_wr_nofree,
+    input logic [BANKS-1:0] lk_fl_avail,
+    input logic [BANKS*$clog2(ROWS)-1:0] lk_fl_head,
+    input logic [BANKS-1:0] lk_bank_free_nz,
+    input logic [BANKS-1:0] lk_bank_live,
+    input logic [BANKS-1:0] bf_bank_sleep,
+    input logic [BANKS-1:0] bf_bank_awake,
+    input logic bf_rd_fire,
+    input logic [$clog2(BANKS)+$clog2(ROWS)-1:0] bf_rd_cell,
+    input logic rb_free_valid,
+    input logic [$clog2(BANKS)+$clog2(ROWS)-1:0] rb_free_cell,
+    input logic [14:0] lk_used_cells,
+    input logic [14:0] lk_held_cells,
+    input logic sc_deq_valid,
+    input logic [4:0] sc_deq_qid,
+    input logic lk_deq_ready,
+    input logic [NUM_PORTS*8-1:0] lk_q_nonempty,
+    input logic lk_deq_done,
+    input logic sc_rd_room,
+    input logic lk_rd_valid,
+    input logic [$clog2(BANKS)+$clog2(ROWS)-1:0] lk_rd_cell,
+    input logic bf_rd_ready,
+    input logic lk_rel0_valid,
+    input logic lk_unch_valid,
+    input logic [35:0] lk_unch_data,
+    input logic qc_unch_ready
+);
+
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int CELL_W = $clog2(BANKS) + ROW_W;
+  localparam int CELLS = BANKS * ROWS;
+
+  // allocated cells, set by the write stage and cleared by a performed read or a rollback
+  logic [CELLS-1:0] allocated;
+  logic [14:0] allocated_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated <= '0;
+      allocated_count <= '0;
+    end else begin
+      if (bf_wr_valid && bf_wr_write) allocated[bf_wr_cell] <= 1'b1;
+      if (bf_rd_fire) allocated[bf_rd_cell] <= 1'b0;
+      if (rb_free_valid) allocated[rb_free_cell] <= 1'b0;
+      allocated_count <= allocated_count + 15'(bf_wr_valid && bf_wr_write) - 15'(bf_rd_fire)
+          - 15'(rb_free_valid);
+    end
+  end
+
+  wire [CELL_W-ROW_W-1:0] wr_bank = bf_wr_cell[CELL_W-1:ROW_W];
+
+  // write stage takes the head of an awake bank's free list
+  a_write_from_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_wr_valid && bf_wr_write |->
+      lk_fl_avail[wr_bank] && bf_bank_awake[wr_bank] &&
+      lk_fl_head[wr_bank*ROW_W+:ROW_W] == bf_wr_cell[ROW_W-1:0]);
+
+  a_nofree_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_wr_nofree |-> lk_bank_free_nz == '0);
+
+  // cell conservation: no cell handed out twice, freed twice or read when free
+  a_alloc_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_wr_valid && bf_wr_write |-> !allocated[bf_wr_cell]);
+
+  a_fire_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rd_fire |-> allocated[bf_rd_cell]);
+
+  a_roll_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_free_valid |-> allocated[rb_free_cell]);
+
+  a_frees_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bf_rd_fire && rb_free_valid |-> bf_rd_cell != rb_free_cell);
+
+  a_read_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_rd_valid |-> allocated[lk_rd_cell]);
+
+  a_used_count :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_used_cells == allocated_count);
+
+  a_held_in_used :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_held_cells <= lk_used_cells);
+
+  // a bank with live cells never sleeps
+  a_live_awake :
+  assert property (@(posedge clk) disable iff (!rst_n) (bf_bank_sleep & lk_bank_live) == '0);
+
+  // dequeue
+  a_deq_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_deq_valid |-> lk_deq_ready && lk_q_nonempty[sc_deq_qid[$clog2(NUM_PORTS*8)-1:0]]);
+
+  a_deq_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_deq_valid && lk_deq_ready |-> ##[1:3] lk_deq_done);
+
+  a_deq_ready_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_deq_valid && lk_deq_ready |=> !lk_deq_ready);
+
+  // reads
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_rd_valid |-> sc_rd_room);
+
+  a_read_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_rd_valid && !bf_rd_ready |=> !lk_rd_valid || $stable(lk_rd_cell));
+
+  a_rel0_on_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_rel0_valid == bf_rd_fire);
+
+  // uncharge handshake
+  a_unch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_unch_valid && !qc_unch_ready |=> lk_unch_valid && $stable(lk_unch_data));
+
+endmodule
+
+bind kp_link kp_link_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .BANKS(BANKS),
+    .ROWS(ROWS)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bf_wr_valid(bf_wr_valid),
+    .bf_wr_write(bf_wr_write),
+    .bf_wr_cell(bf_wr_cell),
+    .bf_wr_nofree(bf_wr_nofree),
+    .lk_fl_avail(lk_fl_avail),
+    .lk_fl_head(lk_fl_head),
+    .lk_bank_free_nz(lk_bank_free_nz),
+    .lk_bank_live(lk_bank_live),
+    .bf_bank_sleep(bf_bank_sleep),
+    .bf_bank_awake(bf_bank_awake),
+    .bf_rd_fire(bf_rd_fire),
+    .bf_rd_cell(bf_rd_cell),
+    .rb_free_valid(rb_free_valid),
+    .rb_free_cell(rb_free_cell),
+    .lk_used_cells(lk_used_cells),
+    .lk_held_cells(lk_held_cells),
+    .sc_deq_valid(sc_deq_valid),
+    .sc_deq_qid(sc_deq_qid),
+    .lk_deq_ready(lk_deq_ready),
+    .lk_q_nonempty(lk_q_nonempty),
+    .lk_deq_done(lk_deq_done),
+    .sc_rd_room(sc_rd_room),
+    .lk_rd_valid(lk_rd_valid),
+    .lk_rd_cell(lk_rd_cell),
+    .bf_rd_ready(bf_rd_ready),
+    .lk_rel0_valid(lk_rel0_valid),
+    .lk_unch_valid(lk_unch_valid),
+    .lk_unch_data(lk_unch_data),
+    .qc_unch_ready(qc_unch_ready)
+);

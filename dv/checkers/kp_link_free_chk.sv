@@ -1,0 +1,71 @@
+module kp_link_free_chk #(
+    parameter int ROWS = 2048,
+    parameter int PUSH_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fl_sleep,
+    input logic fl_pop,
+    input logic fl_push0_valid,
+    input logic fl_push1_valid,
+    input logic fl_push1_room,
+    input logic [1:0] head_count_q,
+    input logic [$clog2(PUSH_DEPTH+1)-1:0] push_count_q,
+    input logic [$clog2(PUSH_DEPTH+1)-1:0] push_next_count,
+    input logic [$clog2(ROWS):0] stack_count_q,
+    input logic [$clog2(ROWS):0] bump_q,
+    input logic [$clog2(ROWS):0] alloc_q,
+    input logic read_pending_q,
+    input logic ram_read,
+    input logic ram_write
+);
+
+  // every row of the bank is either allocated or in exactly one part of the free list
+  a_conserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(alloc_q) + 32'(head_count_q) + 32'(push_count_q) + 32'(stack_count_q)
+      + (ROWS - 32'(bump_q)) + 32'(read_pending_q) == ROWS);
+
+  a_pop_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_pop |-> head_count_q != '0);
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(push_next_count) <= PUSH_DEPTH);
+
+  a_rollback_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_push1_valid |-> fl_push1_room);
+
+  a_head_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) head_count_q <= 2'd2);
+
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_read && ram_write));
+
+  // only a bank without allocated cells is put to sleep
+  a_sleep_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_sleep |-> alloc_q == '0 && !fl_pop && !fl_push0_valid && !fl_push1_valid);
+
+endmodule
+
+bind kp_link_free kp_link_free_chk #(
+    .ROWS(ROWS),
+    .PUSH_DEPTH(PUSH_DEPTH)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fl_sleep(fl_sleep),
+    .fl_pop(fl_pop),
+    .fl_push0_valid(fl_push0_valid),
+    .fl_push1_valid(fl_push1_valid),
+    .fl_push1_room(fl_push1_room),
+    .head_count_q(head_count_q),
+    .push_count_q(push_count_q),
+    .push_next_count(push_next_count),
+    .stack_count_q(stack_count_q),
+    .bump_q(bump_q),
+    .alloc_q(alloc_q),
+    .read_pending_q(read_pending_q),
+    .ram_read(ram_read),
+    .ram_write(ram_write)
+);

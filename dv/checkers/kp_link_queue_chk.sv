@@ -1,0 +1,40 @@
+module kp_link_queue_chk #(
+    parameter int NUM_PORTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic deq1_valid_q,
+    input logic walk_ready,
+    input logic deq_fire,
+    input logic cm_valid,
+    input logic [4:0] cm_qid,
+    input logic [NUM_PORTS*8-1:0] valid_q
+);
+
+  // the walker fifo always has room for the descriptor being read
+  a_walk_room :
+  assert property (@(posedge clk) disable iff (!rst_n) deq1_valid_q |-> walk_ready);
+
+  a_commit_qid :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_valid |-> 32'(cm_qid) < NUM_PORTS * 8);
+
+  a_deq_one_every_two :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_fire |=> !deq_fire);
+
+  a_nonempty_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_valid |=> valid_q[$past(cm_qid[$clog2(NUM_PORTS*8)-1:0])]);
+
+endmodule
+
+bind kp_link_queue kp_link_queue_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .deq1_valid_q(deq1_valid_q),
+    .walk_ready(walk_ready),
+    .deq_fire(deq_fire),
+    .cm_valid(cm_valid),
+    .cm_qid(cm_qid),
+    .valid_q(valid_q)
+);
