@@ -90,6 +90,10 @@ module kp_admit (
   wire [NQ*CNT_W-1:0] ad_floor_used;
   wire [NQ*CNT_W-1:0] ad_shared_used;
   wire [NQ*CNT_W-1:0] ad_occ;
+  // the headroom vector is read by the checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire [NQ*CNT_W-1:0] ad_hdrm_used;
+  // verilator lint_on UNUSEDSIGNAL
   wire [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used;
   reg [CNT_W-1:0] ad_shared_total;
   reg [CNT_W-1:0] ad_charged_total;
@@ -259,6 +263,7 @@ module kp_admit (
 
       assign ad_floor_used[q*CNT_W+:CNT_W] = fu;
       assign ad_shared_used[q*CNT_W+:CNT_W] = su;
+      assign ad_hdrm_used[q*CNT_W+:CNT_W] = hu;
       assign ad_occ[q*CNT_W+:CNT_W] = occ;
       assign ad_pp_occ[q*CNT_W+:CNT_W] = occ;
       assign ad_pp_hdrm_nz[q] = hu_nz;

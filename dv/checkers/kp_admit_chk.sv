@@ -1,0 +1,122 @@
+module kp_admit_chk #(
+    parameter int NUM_PORTS = 1,
+    parameter int NQ = 8,
+    parameter int CNT_W = 15,
+    parameter int N_W = 8,
+    parameter int QID_W = 5
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       ad_charge_s2,
+    input logic [          QID_W-1:0] ad_qid_s2,
+    input logic [            N_W-1:0] ad_n_s2,
+    input logic                       lk_rel0_valid,
+    input logic [          QID_W-1:0] lk_rel0_qid,
+    input logic                       lk_rel1_valid,
+    input logic [          QID_W-1:0] lk_rel1_qid,
+    input logic [       NQ*CNT_W-1:0] ad_floor_used,
+    input logic [       NQ*CNT_W-1:0] ad_shared_used,
+    input logic [       NQ*CNT_W-1:0] ad_hdrm_used,
+    input logic [       NQ*CNT_W-1:0] ad_occ,
+    input logic [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used,
+    input logic [          CNT_W-1:0] ad_shared_total,
+    input logic [          CNT_W-1:0] ad_charged_total
+);
+
+  localparam int PRIOS = 8;
+  localparam int CNT_MAX = (1 << CNT_W) - 1;
+
+  // charges minus releases per queue, counted from the ports
+  int shadow[NQ];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NQ; q++) shadow[q] <= 0;
+    end else begin
+      for (int q = 0; q < NQ; q++) begin
+        shadow[q] <= shadow[q] + ((ad_charge_s2 && (int'(ad_qid_s2) == q)) ? int'(ad_n_s2) : 0) -
+            ((lk_rel0_valid && (int'(lk_rel0_qid) == q)) ? 1 : 0) -
+            ((lk_rel1_valid && (int'(lk_rel1_qid) == q)) ? 1 : 0);
+      end
+    end
+  end
+
+  // sums over queues
+  int hdrm_sum[NUM_PORTS];
+  int shared_sum;
+  int occ_sum;
+
+  always_comb begin
+    shared_sum = 0;
+    occ_sum = 0;
+    for (int p = 0; p < NUM_PORTS; p++) hdrm_sum[p] = 0;
+    for (int q = 0; q < NQ; q++) begin
+      shared_sum += int'(ad_shared_used[q*CNT_W+:CNT_W]);
+      occ_sum += int'(ad_occ[q*CNT_W+:CNT_W]);
+      hdrm_sum[q/PRIOS] += int'(ad_hdrm_used[q*CNT_W+:CNT_W]);
+    end
+  end
+
+  a_shared_total :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ad_shared_total) == shared_sum);
+
+  a_charged_total :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ad_charged_total) == occ_sum);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_port_headroom :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(ad_hdrm_port_used[p*CNT_W+:CNT_W]) == hdrm_sum[p]);
+  end
+
+  for (genvar q = 0; q < NQ; q++) begin : g_queue
+    wire [CNT_W-1:0] fu = ad_floor_used[q*CNT_W+:CNT_W];
+    wire [CNT_W-1:0] su = ad_shared_used[q*CNT_W+:CNT_W];
+    wire [CNT_W-1:0] hu = ad_hdrm_used[q*CNT_W+:CNT_W];
+    wire [CNT_W-1:0] occ = ad_occ[q*CNT_W+:CNT_W];
+    wire [1:0] released = 2'((lk_rel0_valid && (int'(lk_rel0_qid) == q)) ? 1 : 0) +
+        2'((lk_rel1_valid && (int'(lk_rel1_qid) == q)) ? 1 : 0);
+    wire [N_W-1:0] charged = (ad_charge_s2 && (int'(ad_qid_s2) == q)) ? ad_n_s2 : '0;
+
+    // occupancy is the sum of its pools and equals charges minus releases
+    a_occ_pools :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(occ) == int'(fu) + int'(su) + int'(hu));
+
+    a_occ_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(occ) == shadow[q]);
+
+    // counters never wrap
+    a_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(released) <= int'(occ));
+
+    a_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(occ) + int'(charged) <= CNT_MAX);
+  end
+
+endmodule
+
+bind kp_admit kp_admit_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .NQ       (NQ),
+    .CNT_W    (CNT_W),
+    .N_W      (N_W),
+    .QID_W    (KP_QID_W)
+) u_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ad_charge_s2     (ad_charge_s2),
+    .ad_qid_s2        (ad_qid_s2),
+    .ad_n_s2          (ad_n_s2),
+    .lk_rel0_valid    (lk_rel0_valid),
+    .lk_rel0_qid      (lk_rel0_qid),
+    .lk_rel1_valid    (lk_rel1_valid),
+    .lk_rel1_qid      (lk_rel1_qid),
+    .ad_floor_used    (ad_floor_used),
+    .ad_shared_used   (ad_shared_used),
+    .ad_hdrm_used     (ad_hdrm_used),
+    .ad_occ           (ad_occ),
+    .ad_hdrm_port_used(ad_hdrm_port_used),
+    .ad_shared_total  (ad_shared_total),
+    .ad_charged_total (ad_charged_total)
+);

@@ -1,0 +1,49 @@
+module kp_ecn_chk #(
+    parameter int CNP_W   = 32,
+    parameter int COUNT_W = 3,
+    parameter int DEPTH   = 4
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               ec_cnp_push_s3,
+    input logic               ec_cnp_drop_s3,
+    input logic               ec_fifo_ready,
+    input logic [COUNT_W-1:0] ec_fifo_count,
+    input logic               cnp_tvalid,
+    input logic               cnp_tready,
+    input logic [  CNP_W-1:0] cnp_tdata
+);
+
+  // the request fifo never overflows
+  a_push_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ec_cnp_push_s3 |-> ec_fifo_ready && (int'(ec_fifo_count) < DEPTH));
+
+  a_drop_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ec_cnp_drop_s3 |-> (int'(ec_fifo_count) == DEPTH));
+
+  // the request stream holds while stalled
+  a_cnp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnp_tvalid && !cnp_tready |=> cnp_tvalid && $stable(
+      cnp_tdata
+  ));
+
+endmodule
+
+bind kp_ecn kp_ecn_chk #(
+    .CNP_W  (KP_CNP_W),
+    .COUNT_W(3),
+    .DEPTH  (CNP_FIFO_DEPTH)
+) u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ec_cnp_push_s3(ec_cnp_push_s3),
+    .ec_cnp_drop_s3(ec_cnp_drop_s3),
+    .ec_fifo_ready (ec_fifo_ready),
+    .ec_fifo_count (ec_fifo_count),
+    .cnp_tvalid    (cnp_tvalid),
+    .cnp_tready    (cnp_tready),
+    .cnp_tdata     (cnp_tdata)
+);
