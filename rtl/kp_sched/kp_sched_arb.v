@@ -107,8 +107,7 @@ module kp_sched_arb (
 
   // new round when no busy class has credit left; the round's signs are precomputed so
   // a class can be served in the cycle it is replenished
-  wire sc_replenish = (sc_drr_busy != {KP_PRIOS{1'b0}}) &&
-    ((sc_drr_busy & sc_def_pos_q) == {KP_PRIOS{1'b0}});
+  wire sc_replenish = (sc_drr_busy != {KP_PRIOS{1'b0}}) && ((sc_drr_busy & sc_def_pos_q) == {KP_PRIOS{1'b0}});
   wire [KP_PRIOS-1:0] sc_def_pos = sc_replenish ? sc_def_rep_pos_q : sc_def_pos_q;
   wire [KP_PRIOS-1:0] sc_def_big = sc_replenish ? sc_def_rep_big_q : sc_def_big_q;
 
@@ -176,8 +175,7 @@ module kp_sched_arb (
       end else begin
         if (sc_replenish) begin
           if (sc_drr_busy[p]) begin
-            sc_def_work = sc_def_work +
-              {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cs_drr_quantum[p*QUANTUM_W+:QUANTUM_W]};
+            sc_def_work = sc_def_work + {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cs_drr_quantum[p*QUANTUM_W+:QUANTUM_W]};
           end else if (sc_def_pos_q[p]) begin
             sc_def_work = {DEFICIT_W{1'b0}};
           end

@@ -282,3 +282,19 @@ async def credit_return(dut):
     assert got == sent, f"{len(got)} returns delivered, {len(sent)} accepted"
     assert not int(dut.sc_busy.value)
     dut._log.info("%d credit returns", len(sent))
+
+
+@cocotb.test()
+async def short_read_latency(dut):
+    """Cells that come back one cycle after their read, under random backpressure everywhere."""
+    random.seed(22)
+    cfg = Config(buf_latency=1, buf_jitter=0.3, rd_ready_rate=0.7, deq_ready_rate=0.8,
+                 host_pattern="random", ecc_rate=0.05, done_latency=(1, 1), strict_mask=0b00010000,
+                 quanta=(128, 256, 512, 1024, 64, 64, 9000, 3000))
+    bench = await start(dut, cfg)
+    lengths = [64, 65, 66, 67, 68, 69, 127, 128, 129, 130, 131, 132, 133, 200, 1500]
+    await bench.run(15000, random_producer(0.25, 50, lengths))
+    await bench.drain()
+    bench.finish()
+    dut._log.info("%d packets, %d beats", len(bench.delivered), bench.host_beats)
+    assert len(bench.delivered) > 1000
