@@ -10,6 +10,10 @@ dv/checkers/kp_admission_chk.sv
 dv/checkers/kp_qpctx_chk.sv
 dv/checkers/kp_admit_chk.sv
 dv/checkers/kp_ecn_chk.sv
+dv/checkers/kp_ingress_chk.sv
+dv/checkers/kp_ingress_port_chk.sv
+dv/checkers/kp_parser_chk.sv
+dv/checkers/kp_icrc_chk.sv
 dv/checkers/kp_link_chk.sv
 dv/checkers/kp_link_free_chk.sv
 dv/checkers/kp_link_port_chk.sv

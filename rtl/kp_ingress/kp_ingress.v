@@ -64,6 +64,7 @@ module kp_ingress (
   // per-port accumulators
   wire [NUM_PORTS-1:0] port_ready;
   wire [NUM_PORTS-1:0] port_urgent;
+  wire [NUM_PORTS-1:0] port_soon;
   wire [NUM_PORTS*KP_CELL_W-1:0] port_data;
   wire [NUM_PORTS-1:0] port_first;
   wire [NUM_PORTS-1:0] port_last;
@@ -100,6 +101,7 @@ module kp_ingress (
         .slot_grant(grant[p]),
         .slot_ready(port_ready[p]),
         .slot_urgent(port_urgent[p]),
+        .slot_soon(port_soon[p]),
         .slot_data(port_data[p*KP_CELL_W+:KP_CELL_W]),
         .slot_first(port_first[p]),
         .slot_last(port_last[p]),
@@ -114,7 +116,7 @@ module kp_ingress (
     end
   endgenerate
 
-  // round-robin arbiter, ports with both slots full first
+  // round-robin arbiter over the ports whose waiting cell has the nearest deadline
   reg [SEL_W-1:0] last_port_q;
   reg [NUM_PORTS-1:0] request;
   reg [SEL_W-1:0] grant_port;
@@ -124,7 +126,13 @@ module kp_ingress (
   integer candidate;
 
   always @(*) begin
-    request = (|(port_ready & port_urgent)) ? (port_ready & port_urgent) : port_ready;
+    if (|port_urgent) begin
+      request = port_urgent;
+    end else if (|port_soon) begin
+      request = port_soon;
+    end else begin
+      request = port_ready;
+    end
     grant = {NUM_PORTS{1'b0}};
     grant_port = {SEL_W{1'b0}};
     grant_any = 1'b0;

@@ -11,6 +11,7 @@ module kp_ingress_port (
   slot_grant,
   slot_ready,
   slot_urgent,
+  slot_soon,
   slot_data,
   slot_first,
   slot_last,
@@ -53,6 +54,7 @@ module kp_ingress_port (
   input wire slot_grant;
   output wire slot_ready;
   output wire slot_urgent;
+  output wire slot_soon;
   output wire [KP_CELL_W-1:0] slot_data;
   output wire slot_first;
   output wire slot_last;
@@ -272,7 +274,13 @@ module kp_ingress_port (
   end
 
   assign slot_ready = acc_ready_q[rd_slot_q];
-  assign slot_urgent = &acc_ready_q;
+  // deadline of the waiting cell: now when the other slot is full and a beat comes next,
+  // soon when the other slot is full or two beats from full
+  wire other_full = (&acc_ready_q) || slot_push;
+  wire [KP_CELL_BYTES_W-1:0] fill_after = !take ? fill_q : (close_cell ? {KP_CELL_BYTES_W{1'b0}} : fill_next);
+
+  assign slot_urgent = slot_ready && other_full && beat_valid;
+  assign slot_soon = slot_ready && (other_full || fill_after[KP_CELL_BYTES_W-2]);
   assign slot_data = acc_data_q[rd_slot_q];
   assign slot_first = acc_first_q[rd_slot_q];
   assign slot_last = acc_last_q[rd_slot_q];

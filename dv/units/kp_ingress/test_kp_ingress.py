@@ -260,3 +260,21 @@ async def clock_enable_from_other_units(dut):
     for port in range(bench.num_ports):
         check_port(bench, port, want[port], totals[port])
     assert CELL_BYTES == 64 and EV_RX == 0
+
+
+@cocotb.test()
+async def merge_line_rate_short_frames(dut):
+    """Short frames on every port at exactly the line rate, starting together, where tails pile up."""
+    bench = await synced(dut, 10)
+    rng = bench.rng
+    want = {port: [] for port in range(bench.num_ports)}
+    for port in range(bench.num_ports):
+        for index in range(400):
+            length = rng.choice((64, 65, 66, 80, 81, 96, 127, 128, 129, 145, 200)) if index % 7 else 1500
+            frame = frame_bytes(rng, length)
+            gap = paced_gap(length, bench.beat_bytes) if bench.num_ports > 1 else 0
+            bench.send(port, frame, gap_after=gap)
+            want[port] += expected_cells(frame, 9216)[0]
+    await bench.drain(limit=400_000)
+    for port in range(bench.num_ports):
+        compare(port, bench.take_cells(port), want[port])

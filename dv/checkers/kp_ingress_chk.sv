@@ -1,0 +1,91 @@
+module kp_ingress_chk #(
+    parameter int NUM_PORTS = 1
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [  NUM_PORTS-1:0] mac_rx_tready,
+    input logic                   cs_rx_hold,
+    input logic                   ig_cell_valid,
+    input logic [            1:0] ig_cell_port,
+    input logic                   ig_cell_first,
+    input logic                   ig_cell_last,
+    input logic [            6:0] ig_cell_bytes,
+    input logic [            2:0] ig_cell_err,
+    input logic [  NUM_PORTS-1:0] ig_busy,
+    input logic [NUM_PORTS*5-1:0] ig_ev
+);
+
+  localparam int CELL_BYTES = 64;
+  localparam int ERR_ABORT = 2;
+
+  // ready falls only in reset and while held
+  a_tready :
+  assert property (@(posedge clk) mac_rx_tready == {NUM_PORTS{rst_n && !cs_rx_hold}});
+
+  // cell shape
+  a_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_cell_valid |-> ig_cell_port < NUM_PORTS);
+
+  a_cell_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_cell_valid |-> ig_cell_bytes <= CELL_BYTES);
+
+  a_full_unless_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_cell_valid && !ig_cell_last |-> ig_cell_bytes == CELL_BYTES && ig_cell_err == 3'd0);
+
+  a_empty_only_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_cell_valid && ig_cell_bytes == 7'd0 |-> ig_cell_last && ig_cell_err[ERR_ABORT]);
+
+  a_runt_never :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_cell_valid && ig_cell_first && ig_cell_last && !ig_cell_err[ERR_ABORT] |-> ig_cell_bytes == CELL_BYTES
+      || ig_cell_err[1]);
+
+  // frames of one port: first opens, last closes
+  logic [NUM_PORTS-1:0] open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else if (ig_cell_valid && ig_cell_port < NUM_PORTS) begin
+      open_q[ig_cell_port] <= !ig_cell_last;
+    end
+  end
+
+  a_first_when_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_cell_valid && ig_cell_port < NUM_PORTS |-> ig_cell_first == !open_q[ig_cell_port]);
+
+  // a port is busy while its frame is open on the bus
+  a_busy_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (open_q & ~ig_busy) == '0);
+
+  a_busy_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_cell_valid && ig_cell_port < NUM_PORTS |-> ig_busy[ig_cell_port]);
+
+  // one drop reason per frame
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_one_drop :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ig_ev[p*5+1+:4]));
+  end
+
+endmodule
+
+bind kp_ingress kp_ingress_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .mac_rx_tready(mac_rx_tready),
+    .cs_rx_hold   (cs_rx_hold),
+    .ig_cell_valid(ig_cell_valid),
+    .ig_cell_port (ig_cell_port),
+    .ig_cell_first(ig_cell_first),
+    .ig_cell_last (ig_cell_last),
+    .ig_cell_bytes(ig_cell_bytes),
+    .ig_cell_err  (ig_cell_err),
+    .ig_busy      (ig_busy),
+    .ig_ev        (ig_ev)
+);
