@@ -36,6 +36,7 @@ class Config:
     write_stall_rate: float = 0.1
     unch_ready_rate: float = 0.7
     sleep: bool = False
+    banks_used: int = 0
     min_frame: int = 64
     drain_cycles: int = 20000
     deq_start: int = 0
@@ -81,6 +82,9 @@ class LinkBench:
         # bank sleep
         self.sleep = [0] * self.banks
         self.wake_count = [WAKE_CYCLES] * self.banks
+        if cfg.banks_used:
+            for bank in range(cfg.banks_used, self.banks):
+                self.sleep[bank] = 1
         # coverage
         self.cover = dict(
             commit_deq_same_queue=0,
@@ -91,6 +95,9 @@ class LinkBench:
             reject_mid_packet=0,
             nofree=0,
             read_delayed=0,
+            walker_link_forwarded=0,
+            rollback_link_forwarded=0,
+            link_buffer_full=0,
             sleeps=0,
             reads=0,
         )
@@ -105,7 +112,8 @@ class LinkBench:
                      "sc_deq_qid", "sc_rd_room", "bf_rd_ready", "bf_rd_fire", "bf_rd_cell",
                      "bf_rd_rl", "qc_unch_ready"):
             getattr(d, name).value = 0
-        d.bf_bank_awake.value = (1 << self.banks) - 1
+        d.bf_bank_awake.value = self.awake_mask()
+        d.bf_bank_sleep.value = sum(s << b for b, s in enumerate(self.sleep))
         d.rst_n.value = 0
         await ClockCycles(d.clk, 3)
         d.rst_n.value = 1
@@ -356,6 +364,14 @@ class LinkBench:
             link_bank = model.split(int(d.link_prev.value))[0]
             if (int(d.wk_link_en.value) >> link_bank) & 1:
                 self.cover["link_write_walker_read_same_bank"] += 1
+        for bank in range(self.banks):
+            lram = d.g_bank[bank].u_lram
+            if int(lram.lr_walk_en.value) and int(lram.walk_hit.value):
+                self.cover["walker_link_forwarded"] += 1
+            if int(lram.roll_served.value) and int(lram.roll_hit.value):
+                self.cover["rollback_link_forwarded"] += 1
+            if int(lram.lr_full.value):
+                self.cover["link_buffer_full"] += 1
 
         # walker reads
         if taken:
