@@ -23,3 +23,7 @@ dv/checkers/kp_link_queue_chk.sv
 dv/checkers/kp_link_roll_chk.sv
 dv/checkers/kp_link_rel_chk.sv
 dv/checkers/kp_link_walk_chk.sv
+dv/checkers/kp_csr_axil_chk.sv
+dv/checkers/kp_csr_drop_chk.sv
+dv/checkers/kp_csr_regs_chk.sv
+dv/checkers/kp_csr_power_chk.sv
