@@ -44,8 +44,14 @@ module kp_sched_arb (
   output wire [KP_QID_W-1:0] sc_deq_qid;
   output wire sc_arb_busy;
 
-  integer i;
-  integer p;
+  integer q;
+  integer s;
+  integer e;
+  integer r;
+  integer c;
+  integer n;
+  integer d;
+  integer f;
 
   // arbiter state
   reg sc_last_valid_q;
@@ -73,9 +79,9 @@ module kp_sched_arb (
     end
     sc_class_ready = {KP_PRIOS{1'b0}};
     sc_class_busy = {KP_PRIOS{1'b0}};
-    for (i = 0; i < NQ; i = i + 1) begin
-      sc_class_ready[i%KP_PRIOS] = sc_class_ready[i%KP_PRIOS] | sc_q_elig[i];
-      sc_class_busy[i%KP_PRIOS] = sc_class_busy[i%KP_PRIOS] | lk_q_nonempty[i];
+    for (q = 0; q < NQ; q = q + 1) begin
+      sc_class_ready[q%KP_PRIOS] = sc_class_ready[q%KP_PRIOS] | sc_q_elig[q];
+      sc_class_busy[q%KP_PRIOS] = sc_class_busy[q%KP_PRIOS] | lk_q_nonempty[q];
     end
   end
 
@@ -90,11 +96,11 @@ module kp_sched_arb (
     sc_strict_busy = 1'b0;
     sc_strict_found = 1'b0;
     sc_strict_prio = {KP_PRIO_W{1'b0}};
-    for (i = 0; i < KP_PRIOS; i = i + 1) begin
-      if (cs_strict_mask[i] && sc_class_busy[i]) begin
+    for (s = 0; s < KP_PRIOS; s = s + 1) begin
+      if (cs_strict_mask[s] && sc_class_busy[s]) begin
         sc_strict_busy = 1'b1;
-        sc_strict_found = sc_class_ready[i];
-        sc_strict_prio = i[KP_PRIO_W-1:0];
+        sc_strict_found = sc_class_ready[s];
+        sc_strict_prio = s[KP_PRIO_W-1:0];
       end
     end
   end
@@ -112,10 +118,10 @@ module kp_sched_arb (
   wire [KP_PRIOS-1:0] sc_def_big = sc_replenish ? sc_def_rep_big_q : sc_def_big_q;
 
   always @(*) begin
-    for (i = 0; i < KP_PRIOS; i = i + 1) begin
-      sc_drr_elig[i] = !cs_strict_mask[i] && sc_class_ready[i] && sc_def_pos[i] &&
-        ((sc_pend_q[i*PEND_W+:PEND_W] == {PEND_W{1'b0}}) || sc_def_big[i] ||
-         ((sc_drr_busy & ~({{(KP_PRIOS - 1) {1'b0}}, 1'b1} << i)) == {KP_PRIOS{1'b0}}));
+    for (e = 0; e < KP_PRIOS; e = e + 1) begin
+      sc_drr_elig[e] = !cs_strict_mask[e] && sc_class_ready[e] && sc_def_pos[e] &&
+        ((sc_pend_q[e*PEND_W+:PEND_W] == {PEND_W{1'b0}}) || sc_def_big[e] ||
+         ((sc_drr_busy & ~({{(KP_PRIOS - 1) {1'b0}}, 1'b1} << e)) == {KP_PRIOS{1'b0}}));
     end
   end
 
@@ -127,8 +133,8 @@ module kp_sched_arb (
   always @(*) begin
     sc_drr_found = 1'b0;
     sc_drr_prio = sc_drr_cur_q;
-    for (i = 0; i < KP_PRIOS; i = i + 1) begin
-      sc_drr_idx = sc_drr_cur_q + i[KP_PRIO_W-1:0];
+    for (r = 0; r < KP_PRIOS; r = r + 1) begin
+      sc_drr_idx = sc_drr_cur_q + r[KP_PRIO_W-1:0];
       if (!sc_drr_found && sc_drr_elig[sc_drr_idx]) begin
         sc_drr_found = 1'b1;
         sc_drr_prio = sc_drr_idx;
@@ -136,25 +142,28 @@ module kp_sched_arb (
     end
   end
 
-  // port pick, round robin after the last port served
-  wire sc_sel_found = sc_strict_busy ? sc_strict_found : sc_drr_found;
-  wire [KP_PRIO_W-1:0] sc_sel_prio = sc_strict_busy ? sc_strict_prio : sc_drr_prio;
-  wire [KP_PORT_W-1:0] sc_port_last = sc_port_ptr_q[sc_sel_prio*KP_PORT_W+:KP_PORT_W];
-  reg [KP_PORT_W-1:0] sc_sel_port;
+  // port pick per class, round robin after the last port served, ahead of the class pick
+  reg [KP_PRIOS*KP_PORT_W-1:0] sc_class_port;
   reg [KP_PORT_W-1:0] sc_port_idx;
   reg sc_port_found;
 
   always @(*) begin
-    sc_port_found = 1'b0;
-    sc_sel_port = {KP_PORT_W{1'b0}};
-    for (i = 1; i <= NUM_PORTS; i = i + 1) begin
-      sc_port_idx = (sc_port_last + i[KP_PORT_W-1:0]) & PORT_MASK;
-      if (!sc_port_found && sc_q_elig[{sc_port_idx, sc_sel_prio}]) begin
-        sc_port_found = 1'b1;
-        sc_sel_port = sc_port_idx;
+    sc_class_port = {(KP_PRIOS * KP_PORT_W) {1'b0}};
+    for (c = 0; c < KP_PRIOS; c = c + 1) begin
+      sc_port_found = 1'b0;
+      for (n = 1; n <= NUM_PORTS; n = n + 1) begin
+        sc_port_idx = (sc_port_ptr_q[c*KP_PORT_W+:KP_PORT_W] + n[KP_PORT_W-1:0]) & PORT_MASK;
+        if (!sc_port_found && sc_q_elig[{sc_port_idx, c[KP_PRIO_W-1:0]}]) begin
+          sc_port_found = 1'b1;
+          sc_class_port[c*KP_PORT_W+:KP_PORT_W] = sc_port_idx;
+        end
       end
     end
   end
+
+  wire sc_sel_found = sc_strict_busy ? sc_strict_found : sc_drr_found;
+  wire [KP_PRIO_W-1:0] sc_sel_prio = sc_strict_busy ? sc_strict_prio : sc_drr_prio;
+  wire [KP_PORT_W-1:0] sc_sel_port = sc_class_port[sc_sel_prio*KP_PORT_W+:KP_PORT_W];
 
   wire sc_take = lk_deq_ready && sc_sel_found;
   wire [KP_QID_W-1:0] sc_take_qid = {sc_sel_port, sc_sel_prio};
@@ -168,34 +177,34 @@ module kp_sched_arb (
   reg [PEND_W-1:0] sc_pend_work;
 
   always @(*) begin
-    for (p = 0; p < KP_PRIOS; p = p + 1) begin
-      sc_def_work = sc_deficit_q[p*DEFICIT_W+:DEFICIT_W];
-      if (cs_strict_mask[p]) begin
+    for (d = 0; d < KP_PRIOS; d = d + 1) begin
+      sc_def_work = sc_deficit_q[d*DEFICIT_W+:DEFICIT_W];
+      if (cs_strict_mask[d]) begin
         sc_def_work = {DEFICIT_W{1'b0}};
       end else begin
         if (sc_replenish) begin
-          if (sc_drr_busy[p]) begin
-            sc_def_work = sc_def_work + {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cs_drr_quantum[p*QUANTUM_W+:QUANTUM_W]};
-          end else if (sc_def_pos_q[p]) begin
+          if (sc_drr_busy[d]) begin
+            sc_def_work = sc_def_work + {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cs_drr_quantum[d*QUANTUM_W+:QUANTUM_W]};
+          end else if (sc_def_pos_q[d]) begin
             sc_def_work = {DEFICIT_W{1'b0}};
           end
         end
-        if (lk_deq_done && (sc_done_prio == p[KP_PRIO_W-1:0])) begin
+        if (lk_deq_done && (sc_done_prio == d[KP_PRIO_W-1:0])) begin
           sc_def_work = sc_def_work - {{(DEFICIT_W - KP_LEN_W) {1'b0}}, lk_deq_len};
         end
       end
-      sc_deficit_next[p*DEFICIT_W+:DEFICIT_W] = sc_def_work;
-      sc_deficit_rep[p*DEFICIT_W+:DEFICIT_W] = sc_def_work +
-        {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cs_drr_quantum[p*QUANTUM_W+:QUANTUM_W]};
+      sc_deficit_next[d*DEFICIT_W+:DEFICIT_W] = sc_def_work;
+      sc_deficit_rep[d*DEFICIT_W+:DEFICIT_W] = sc_def_work +
+        {{(DEFICIT_W - QUANTUM_W) {1'b0}}, cs_drr_quantum[d*QUANTUM_W+:QUANTUM_W]};
 
-      sc_pend_work = sc_pend_q[p*PEND_W+:PEND_W];
-      if (sc_take && (sc_sel_prio == p[KP_PRIO_W-1:0])) begin
+      sc_pend_work = sc_pend_q[d*PEND_W+:PEND_W];
+      if (sc_take && (sc_sel_prio == d[KP_PRIO_W-1:0])) begin
         sc_pend_work = sc_pend_work + 1'b1;
       end
-      if (lk_deq_done && (sc_done_prio == p[KP_PRIO_W-1:0])) begin
+      if (lk_deq_done && (sc_done_prio == d[KP_PRIO_W-1:0])) begin
         sc_pend_work = sc_pend_work - 1'b1;
       end
-      sc_pend_next[p*PEND_W+:PEND_W] = sc_pend_work;
+      sc_pend_next[d*PEND_W+:PEND_W] = sc_pend_work;
     end
   end
 
@@ -222,15 +231,15 @@ module kp_sched_arb (
         end
       end
       sc_deficit_q <= sc_deficit_next;
-      for (p = 0; p < KP_PRIOS; p = p + 1) begin
-        sc_def_pos_q[p] <= !sc_deficit_next[p*DEFICIT_W+DEFICIT_W-1] &&
-          (sc_deficit_next[p*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}});
-        sc_def_big_q[p] <= !sc_deficit_next[p*DEFICIT_W+DEFICIT_W-1] &&
-          (sc_deficit_next[p*DEFICIT_W+:DEFICIT_W] > DEFICIT_BIG);
-        sc_def_rep_pos_q[p] <= !sc_deficit_rep[p*DEFICIT_W+DEFICIT_W-1] &&
-          (sc_deficit_rep[p*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}});
-        sc_def_rep_big_q[p] <= !sc_deficit_rep[p*DEFICIT_W+DEFICIT_W-1] &&
-          (sc_deficit_rep[p*DEFICIT_W+:DEFICIT_W] > DEFICIT_BIG);
+      for (f = 0; f < KP_PRIOS; f = f + 1) begin
+        sc_def_pos_q[f] <= !sc_deficit_next[f*DEFICIT_W+DEFICIT_W-1] &&
+          (sc_deficit_next[f*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}});
+        sc_def_big_q[f] <= !sc_deficit_next[f*DEFICIT_W+DEFICIT_W-1] &&
+          (sc_deficit_next[f*DEFICIT_W+:DEFICIT_W] > DEFICIT_BIG);
+        sc_def_rep_pos_q[f] <= !sc_deficit_rep[f*DEFICIT_W+DEFICIT_W-1] &&
+          (sc_deficit_rep[f*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}});
+        sc_def_rep_big_q[f] <= !sc_deficit_rep[f*DEFICIT_W+DEFICIT_W-1] &&
+          (sc_deficit_rep[f*DEFICIT_W+:DEFICIT_W] > DEFICIT_BIG);
       end
       sc_pend_q <= sc_pend_next;
     end
