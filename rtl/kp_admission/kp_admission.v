@@ -139,7 +139,7 @@ module kp_admission (
   wire qc_busy;
   wire ad_admit_s2;
   wire ad_force_s2;
-  wire [KP_QID_W-1:0] ad_qid_s2;
+  wire [$clog2(NQ)-1:0] ad_qid_s2;
   wire [KP_CNT_W-1:0] ad_qdepth_s2;
   wire ec_cnp_set_s3;
   wire ec_busy;

@@ -73,7 +73,7 @@ module kp_admit (
   input wire [CNT_W-1:0] cs_shared_pool;
   output wire ad_admit_s2;
   output wire ad_force_s2;
-  output wire [KP_QID_W-1:0] ad_qid_out_s2;
+  output wire [SEL_W-1:0] ad_qid_out_s2;
   output wire [CNT_W-1:0] ad_qdepth_s2;
   output wire [NQ*CNT_W-1:0] ad_pp_occ;
   output wire [NQ-1:0] ad_pp_hdrm_nz;
@@ -107,17 +107,30 @@ module kp_admit (
   wire [SEL_W-1:0] ad_sel_s2 = ad_qid_s2[SEL_W-1:0];
 
   // selected queue
-  wire [CNT_W-1:0] ad_fu_s2 = ad_floor_used[ad_qid_s2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ad_su_s2 = ad_shared_used[ad_qid_s2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ad_hpu_s2 = ad_hdrm_port_used[ad_port_s2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ad_floor_s2 = cs_floor[ad_qid_s2*CNT_W+:CNT_W];
-  wire signed [KP_ALPHA_W-1:0] ad_alpha_s2 = cs_alpha[ad_qid_s2*KP_ALPHA_W+:KP_ALPHA_W];
-  wire [CNT_W-1:0] ad_headroom_s2 = cs_headroom[ad_port_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_fu_s2 = ad_floor_used[ad_sel_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_su_s2 = ad_shared_used[ad_sel_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_floor_s2 = cs_floor[ad_sel_s2*CNT_W+:CNT_W];
+  wire signed [KP_ALPHA_W-1:0] ad_alpha_s2 = cs_alpha[ad_sel_s2*KP_ALPHA_W+:KP_ALPHA_W];
+  reg [CNT_W-1:0] ad_hpu_s2;
+  reg [CNT_W-1:0] ad_headroom_s2;
+  integer ps;
+
+  always @(*) begin
+    ad_hpu_s2 = {CNT_W{1'b0}};
+    ad_headroom_s2 = {CNT_W{1'b0}};
+    for (ps = 0; ps < NUM_PORTS; ps = ps + 1) begin
+      if (ad_port_s2 == ps[KP_PORT_W-1:0]) begin
+        ad_hpu_s2 = ad_hdrm_port_used[ps*CNT_W+:CNT_W];
+        ad_headroom_s2 = cs_headroom[ps*CNT_W+:CNT_W];
+      end
+    end
+  end
+
   wire ad_lossless_s2 = cs_lossless_mask[ad_sel_s2];
   wire ad_xoff_s2 = pf_xoff[ad_sel_s2];
   wire ad_dropmode_s2 = pf_drop_mode[ad_sel_s2];
 
-  assign ad_qdepth_s2 = ad_occ[ad_qid_s2*CNT_W+:CNT_W];
+  assign ad_qdepth_s2 = ad_occ[ad_sel_s2*CNT_W+:CNT_W];
 
   // cap
   wire [WIDE_W-1:0] ad_cap_sum_s2 = {2'b00, ad_charged_total} + {2'b00, lk_held_cells} +
@@ -195,7 +208,7 @@ module kp_admit (
 
   assign ad_admit_s2   = ad_charge_s2;
   assign ad_force_s2   = ad_charge_s2 && ad_qp_over_s2;
-  assign ad_qid_out_s2 = ad_qid_s2;
+  assign ad_qid_out_s2 = ad_sel_s2;
 
   // charge and release per queue, summed in one update
   reg [1:0] ad_rel_hdrm_port[0:NUM_PORTS-1];

@@ -42,6 +42,7 @@ module kp_ecn (
   localparam PROD_W = KP_CNT_W + KP_SLOPE_W;
   localparam CNP_REC_W = KP_CNP_PORT_LSB + KP_PORT_W;
   localparam CNP_FIFO_DEPTH = 4;
+  localparam SEL_W = $clog2(NQ);
   localparam PORT_LAST = NUM_PORTS - 1;
   localparam [KP_PORT_W-1:0] PORT_MASK = PORT_LAST[KP_PORT_W-1:0];
 
@@ -56,7 +57,7 @@ module kp_ecn (
   input wire clk;
   input wire rst_n;
   input wire qc_he_valid_s2;
-  input wire [KP_QID_W-1:0] ad_qid_s2;
+  input wire [SEL_W-1:0] ad_qid_s2;
   input wire [KP_QE_OCC_W-1:0] qc_occ_s2;
   input wire ad_admit_s2;
   input wire ad_force_s2;
@@ -83,7 +84,7 @@ module kp_ecn (
   output wire ec_busy;
 
   // stage 2: depth against min and max
-  wire [KP_QID_W-1:0] ec_qid_s2 = ad_qid_s2;
+  wire [SEL_W-1:0] ec_qid_s2 = ad_qid_s2;
   wire [CNT_W-1:0] ec_q_min_s2 = cs_ecn_min[ec_qid_s2*CNT_W+:CNT_W];
   wire [CNT_W-1:0] ec_q_max_s2 = cs_ecn_max[ec_qid_s2*CNT_W+:CNT_W];
   wire [KP_SLOPE_W-1:0] ec_q_slope_s2 = cs_ecn_slope[ec_qid_s2*KP_SLOPE_W+:KP_SLOPE_W];
@@ -136,7 +137,17 @@ module kp_ecn (
   wire ec_draws_s3 = qc_he_valid_s3 && ec_admit_s3 && ec_ect_s3;
 
   wire [NUM_PORTS*KP_LFSR_W-1:0] ec_lfsr;
-  wire [KP_LFSR_W-1:0] ec_draw_s3 = ec_lfsr[ec_port_s3*KP_LFSR_W+:KP_LFSR_W];
+  reg [KP_LFSR_W-1:0] ec_draw_s3;
+  integer ps;
+
+  always @(*) begin
+    ec_draw_s3 = {KP_LFSR_W{1'b0}};
+    for (ps = 0; ps < NUM_PORTS; ps = ps + 1) begin
+      if (ec_port_s3 == ps[KP_PORT_W-1:0]) begin
+        ec_draw_s3 = ec_lfsr[ps*KP_LFSR_W+:KP_LFSR_W];
+      end
+    end
+  end
 
   genvar pt;
   generate

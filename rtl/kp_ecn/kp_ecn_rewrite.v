@@ -13,64 +13,65 @@ module kp_ecn_rewrite (
 
   localparam BYTE_W = 8;
   localparam WORD_W = 16;
-  localparam INDEX_W = 9;
-  localparam TOS_OFF = 1;
-  localparam CSUM_HI_OFF = 10;
-  localparam CSUM_LO_OFF = 11;
-  localparam V6_TC_LO_OFF = 1;
+  localparam WINDOW_BYTES = 12;
+  localparam WINDOW_W = WINDOW_BYTES * BYTE_W;
+  localparam SHIFT_W = KP_L3OFF_W + 3;
 
   input wire [KP_CELL_W-1:0] rw_data_in;
   input wire [1:0] rw_ipv;
   input wire [KP_L3OFF_W-1:0] rw_l3off;
   input wire rw_mark;
-  output reg [KP_CELL_W-1:0] rw_data_out;
+  output wire [KP_CELL_W-1:0] rw_data_out;
 
-  // byte positions
-  wire [INDEX_W-1:0] rw_l3_base = {{(INDEX_W - KP_L3OFF_W) {1'b0}}, rw_l3off};
-  wire [INDEX_W-1:0] rw_ver_bit = rw_l3_base << 3;
-  wire [INDEX_W-1:0] rw_tos_bit = (rw_l3_base + TOS_OFF[INDEX_W-1:0]) << 3;
-  wire [INDEX_W-1:0] rw_csum_hi_bit = (rw_l3_base + CSUM_HI_OFF[INDEX_W-1:0]) << 3;
-  wire [INDEX_W-1:0] rw_csum_lo_bit = (rw_l3_base + CSUM_LO_OFF[INDEX_W-1:0]) << 3;
-  wire [INDEX_W-1:0] rw_tc_lo_bit = (rw_l3_base + V6_TC_LO_OFF[INDEX_W-1:0]) << 3;
+  // first twelve bytes of the ip header, shifted down so no index can leave the cell
+  wire [SHIFT_W-1:0] rw_shift = {rw_l3off, 3'b000};
+  // verilator lint_off UNUSEDSIGNAL
+  wire [KP_CELL_W-1:0] rw_down = rw_data_in >> rw_shift;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [WINDOW_W-1:0] rw_window = rw_down[WINDOW_W-1:0];
 
-  wire [BYTE_W-1:0] rw_ver_byte = rw_data_in[rw_ver_bit+:BYTE_W];
-  wire [BYTE_W-1:0] rw_tos = rw_data_in[rw_tos_bit+:BYTE_W];
-  wire [WORD_W-1:0] rw_csum_old = {
-    rw_data_in[rw_csum_hi_bit+:BYTE_W], rw_data_in[rw_csum_lo_bit+:BYTE_W]
-  };
-  wire [BYTE_W-1:0] rw_tc_lo = rw_data_in[rw_tc_lo_bit+:BYTE_W];
+  wire [BYTE_W-1:0] rw_byte0 = rw_window[0+:BYTE_W];
+  wire [BYTE_W-1:0] rw_byte1 = rw_window[BYTE_W+:BYTE_W];
+  wire [WORD_W-1:0] rw_csum_old = {rw_window[10*BYTE_W+:BYTE_W], rw_window[11*BYTE_W+:BYTE_W]};
 
-  // ecn fields
-  wire [1:0] rw_v4_ecn = rw_tos[1:0];
-  wire [1:0] rw_v6_ecn = rw_tc_lo[5:4];
+  // ecn fields: ipv4 tos bits 1:0, ipv6 traffic class bits 1:0 in bits 5:4 of byte 1
+  wire [1:0] rw_v4_ecn = rw_byte1[1:0];
+  wire [1:0] rw_v6_ecn = rw_byte1[5:4];
   wire rw_v4_ect = (rw_v4_ecn == KP_ECN_ECT0) || (rw_v4_ecn == KP_ECN_ECT1);
   wire rw_v6_ect = (rw_v6_ecn == KP_ECN_ECT0) || (rw_v6_ecn == KP_ECN_ECT1);
   wire rw_do_v4 = rw_mark && (rw_ipv == KP_IPV_4) && rw_v4_ect;
   wire rw_do_v6 = rw_mark && (rw_ipv == KP_IPV_6) && rw_v6_ect;
 
-  wire [BYTE_W-1:0] rw_tos_new = {rw_tos[7:2], KP_ECN_CE};
-  wire [BYTE_W-1:0] rw_tc_lo_new = {rw_tc_lo[7:6], KP_ECN_CE, rw_tc_lo[3:0]};
+  wire [BYTE_W-1:0] rw_tos_new = {rw_byte1[7:2], KP_ECN_CE};
+  wire [BYTE_W-1:0] rw_tc_new = {rw_byte1[7:6], KP_ECN_CE, rw_byte1[3:0]};
 
   // incremental checksum, hc' = ~(~hc + ~m + m')
-  wire [WORD_W-1:0] rw_word_old = {rw_ver_byte, rw_tos};
-  wire [WORD_W-1:0] rw_word_new = {rw_ver_byte, rw_tos_new};
+  wire [WORD_W-1:0] rw_word_old = {rw_byte0, rw_byte1};
+  wire [WORD_W-1:0] rw_word_new = {rw_byte0, rw_tos_new};
   wire [WORD_W:0] rw_sum_a = {1'b0, ~rw_csum_old} + {1'b0, ~rw_word_old};
   wire [WORD_W-1:0] rw_fold_a = rw_sum_a[WORD_W-1:0] + {{(WORD_W - 1) {1'b0}}, rw_sum_a[WORD_W]};
   wire [WORD_W:0] rw_sum_b = {1'b0, rw_fold_a} + {1'b0, rw_word_new};
   wire [WORD_W-1:0] rw_fold_b = rw_sum_b[WORD_W-1:0] + {{(WORD_W - 1) {1'b0}}, rw_sum_b[WORD_W]};
   wire [WORD_W-1:0] rw_csum_new = ~rw_fold_b;
 
-  // output bytes
+  // rewritten window
+  reg [WINDOW_W-1:0] rw_window_new;
+
   always @(*) begin
-    rw_data_out = rw_data_in;
+    rw_window_new = rw_window;
     if (rw_do_v4) begin
-      rw_data_out[rw_tos_bit+:BYTE_W] = rw_tos_new;
-      rw_data_out[rw_csum_hi_bit+:BYTE_W] = rw_csum_new[15:8];
-      rw_data_out[rw_csum_lo_bit+:BYTE_W] = rw_csum_new[7:0];
-    end
-    if (rw_do_v6) begin
-      rw_data_out[rw_tc_lo_bit+:BYTE_W] = rw_tc_lo_new;
+      rw_window_new[BYTE_W+:BYTE_W] = rw_tos_new;
+      rw_window_new[10*BYTE_W+:BYTE_W] = rw_csum_new[15:8];
+      rw_window_new[11*BYTE_W+:BYTE_W] = rw_csum_new[7:0];
+    end else if (rw_do_v6) begin
+      rw_window_new[BYTE_W+:BYTE_W] = rw_tc_new;
     end
   end
+
+  // put the window back in place
+  wire [KP_CELL_W-1:0] rw_keep = ~({{(KP_CELL_W - WINDOW_W) {1'b0}}, {WINDOW_W{1'b1}}} << rw_shift);
+  wire [KP_CELL_W-1:0] rw_insert = {{(KP_CELL_W - WINDOW_W) {1'b0}}, rw_window_new} << rw_shift;
+
+  assign rw_data_out = (rw_data_in & rw_keep) | rw_insert;
 
 endmodule
