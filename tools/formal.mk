@@ -1,0 +1,36 @@
+# SymbiYosys runs of the proofs under formal/, one target for each task of each .sby file.
+# It can be included by the top-level Makefile or run alone with make -f tools/formal.mk.
+
+BUILD ?= build
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 3600
+FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
+FORMAL_TARGETS :=
+
+.PHONY: formal formal-tools
+formal-tools:
+	@command -v sby > /dev/null || { echo "error: sby is not on PATH" >&2; exit 1; }
+
+# the tasks listed in a .sby file's [tasks] section; a file without tasks is one run
+formal_tasks = $(shell awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$1 }' $(1))
+
+# sby reads its [files] relative to the working folder, so it runs in the proof's folder;
+# only a run that ends in PASS passes, and a time-out, error or unknown result fails
+define formal_run
+.PHONY: formal-$(2)
+formal-$(2): | formal-tools
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; cd $(dir $(1)) && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_DIR))/$(2) \
+	  $(notdir $(1)) $(3) > $(abspath $(FORMAL_DIR))/$(2).log 2>&1 || status=$$$$?; \
+	if [ $$$$status = 0 ] && grep -q 'DONE (PASS' $(abspath $(FORMAL_DIR))/$(2).log; then \
+	  echo "formal $(2)  pass"; \
+	else tail -n 20 $(abspath $(FORMAL_DIR))/$(2).log; echo "formal $(2)  failed (exit $$$$status)"; exit 1; fi
+FORMAL_TARGETS += formal-$(2)
+endef
+
+$(foreach sby,$(FORMAL_SBY),$(if $(call formal_tasks,$(sby)),\
+  $(foreach task,$(call formal_tasks,$(sby)),$(eval $(call formal_run,$(sby),$(notdir $(basename $(sby)))-$(task),$(task)))),\
+  $(eval $(call formal_run,$(sby),$(notdir $(basename $(sby))),))))
+
+formal: $(FORMAL_TARGETS)
+	@$(if $(FORMAL_TARGETS),echo "formal: $(words $(FORMAL_TARGETS)) runs passed",echo "error: no .sby file under formal/" >&2; exit 1)
