@@ -346,3 +346,34 @@ async def random_traffic(dut, seed, cycles):
 async def random_mix(dut):
     """Random arrivals, rejects, reads and sleep against the model."""
     await random_traffic(dut, seed=21, cycles=30000)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def idle_time_before_sleep(dut):
+    """Banks above 0 sleep once the buffer has been empty for the idle time, not before."""
+    idle_us = 5
+    period = 10
+    bench = BufBench(dut, Config(sleep_en=1, sleep_idle=idle_us, tick_period=period), seed=18)
+    await bench.start()
+    await bench.wait_sleep(ALL_BANKS & ~1)
+
+    for _ in range(100):
+        bench.send(bench.random_cell())
+    await bench.step(40)
+    bench.read_oldest()
+    await bench.drain()
+    assert bench.link.used() > 0
+    assert int(dut.bf_bank_sleep.value) != ALL_BANKS & ~1, "the spare bank slept with cells in the buffer"
+    bench.read_oldest()
+    await bench.drain()
+    bench.check_done()
+
+    # the last cell left in the cycle its read was performed
+    last_read = bench.fires[-1][0]
+    await bench.wait_sleep(ALL_BANKS & ~1, limit=idle_us * period * 3)
+    slept = bench.cycle
+    elapsed = slept - last_read
+    low = (idle_us - 1) * period
+    high = idle_us * period + 4
+    dut._log.info("banks slept %d cycles after the buffer emptied", elapsed)
+    assert low <= elapsed <= high, f"slept {elapsed} cycles after emptying, expected {low} to {high}"
