@@ -182,6 +182,11 @@ async def charge_in_cells(dut):
         frames.append((rng.randrange(num_ports), m.with_fcs(frame[:150])))
         frames.append((rng.randrange(num_ports), m.with_fcs(frame + bytes(100))))
         frames.append((rng.randrange(num_ports), m.with_fcs(m.pad_frame(m.other_frame(rng, "arp", ntags=ntags)))))
+        # small IP packets, where the padded length sets the charge
+        for size in (0, 4, 8, 12, 16, 20):
+            small = bytes(m.l2_header(ntags) / m.IP(src="10.0.0.1", dst="10.0.0.2") / m.UDP(dport=1000)
+                          / m.Raw(bytes(size)))
+            frames.append((rng.randrange(num_ports), m.with_fcs(m.pad_frame(small, 60 + 4 * ntags))))
     frames.append((0, m.with_fcs(m.pad_frame(m.roce_frame(rng, ipv=4, payload=0)))))
     # IPv6 payload length at its maximum saturates the charge
     big = bytearray(m.roce_frame(rng, ipv=6, payload=40))
