@@ -299,6 +299,12 @@ def to_cells(frame_fcs, err=0):
     return cells
 
 
+def abort_cells(frame_fcs):
+    """Cells of a frame whose port was disabled just after a full cell: a zero-byte abort cell ends it."""
+    cells = [(data, size, first, False, 0) for data, size, first, _, _ in to_cells(frame_fcs)]
+    return cells + [(0, 0, False, True, CERR_ABORT)]
+
+
 def interleave(rng, per_port_cells, gap_rate=0.0):
     """One schedule of (port, cell) entries, with None for an idle cycle."""
     queues = {port: list(cells) for port, cells in per_port_cells.items() if cells}

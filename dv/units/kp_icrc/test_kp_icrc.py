@@ -220,3 +220,25 @@ async def cell_errors_and_other_frames(dut):
     assert totals.get(m.VR_ABORT, 0) == 12 and totals.get(m.VR_FCS, 0) == 6 and totals.get(m.VR_OVERSIZE, 0) == 6
     for port in range(num_ports):
         assert verdicts.events[port] == [0, 0, 0]
+
+
+@cocotb.test()
+async def zero_byte_abort_cells(dut):
+    """A frame ended by an empty abort cell fails with ABORT, whatever it held."""
+    rng = random.Random(17)
+    bus, verdicts, num_ports = await setup(dut)
+    per_port = {port: [] for port in range(num_ports)}
+    count = {port: 0 for port in range(num_ports)}
+    for index in range(40):
+        port = rng.randrange(num_ports)
+        frame, _ = m.random_roce(rng, 64, 400)
+        frame = frame[:64 * max(1, len(frame) // 64)]
+        per_port[port].extend(m.abort_cells(frame) if index % 2 else m.to_cells(m.random_roce(rng, 64, 300)[0]))
+        count[port] += 1
+    start = {port: len(verdicts.by_port[port]) for port in range(num_ports)}
+    await bus.play(m.interleave(rng, per_port, 0.1))
+    await bus.wait(12)
+    for port in range(num_ports):
+        got = verdicts.by_port[port][start[port]:]
+        assert len(got) == count[port]
+        assert set(got) <= {m.VR_OK, m.VR_ABORT} and (m.VR_ABORT in got or count[port] < 3)

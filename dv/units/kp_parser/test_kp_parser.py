@@ -250,3 +250,27 @@ async def random_interleaved(dut):
             frame = m.with_fcs(m.pad_frame(m.other_frame(rng, kind, ntags=rng.randrange(3))))
         frames.append((port, frame))
     await check_frames(bus, events, config, num_ports, frames, rng, extra=True)
+
+
+@cocotb.test()
+async def zero_byte_abort_cells(dut):
+    """A frame ended by an empty abort cell still gives one header event from its first cells."""
+    rng = random.Random(27)
+    bus, events, config, num_ports = await setup(dut)
+    per_port = {port: [] for port in range(num_ports)}
+    expected = {port: [] for port in range(num_ports)}
+    for _ in range(60):
+        port = rng.randrange(num_ports)
+        frame, _ = m.random_roce(rng, 64, 400)
+        frame = frame[:64 * max(1, len(frame) // 64)]
+        per_port[port].extend(m.abort_cells(frame))
+        expected[port].append(config.expect(port, frame))
+    start = {port: len(events.by_port[port]) for port in range(num_ports)}
+    await bus.play(m.interleave(rng, per_port, 0.1))
+    await bus.wait(8)
+    for port in range(num_ports):
+        got = events.by_port[port][start[port]:]
+        assert len(got) == len(expected[port])
+        for have, want in zip(got, expected[port]):
+            have = {key: (None if want[key] is None else value) for key, value in have.items()}
+            assert have == want, f"port {port}: {have} expected {want}"
