@@ -4,8 +4,10 @@ ingress_kp1.TOP := kp_ingress_tb
 ingress_kp1.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
 ingress_kp1.MODULE := test_kp_ingress
 ingress_kp1.PARAMS := NUM_PORTS=1 MAC_W=512
+ingress_kp1.SIGNOFF := yes
 
 ingress_kp4.TOP := kp_ingress_tb
 ingress_kp4.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
 ingress_kp4.MODULE := test_kp_ingress
 ingress_kp4.PARAMS := NUM_PORTS=4 MAC_W=128
+ingress_kp4.SIGNOFF := yes
