@@ -189,7 +189,12 @@ module kp_sched_arb (
             sc_def_work = {DEFICIT_W{1'b0}};
           end
         end
+        // a charge landing on a deficit that is already negative leaves it at minus this
+        // packet, so the overdraw stays within one packet even after several dequeues in flight
         if (lk_deq_done && (sc_done_prio == d[KP_PRIO_W-1:0])) begin
+          if (sc_def_work[DEFICIT_W-1]) begin
+            sc_def_work = {DEFICIT_W{1'b0}};
+          end
           sc_def_work = sc_def_work - {{(DEFICIT_W - KP_LEN_W) {1'b0}}, lk_deq_len};
         end
       end

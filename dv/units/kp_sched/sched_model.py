@@ -3,7 +3,8 @@
 The arbiter model follows the scheduling rules cycle by cycle from the inputs the
 scheduler sees: strict priorities first, then deficit round robin per priority with
 a new round when no busy priority has credit left, and round robin over the ports
-of one priority. A dequeue is charged when its length is reported.
+of one priority. A dequeue is charged when its length is reported, and a deficit
+never drops below minus the packet just charged.
 """
 
 import re
@@ -101,7 +102,8 @@ class ArbiterModel:
                 elif self.deficit[p] > 0:
                     self.deficit[p] = 0
             if done is not None and done[0] % PRIOS == p:
-                self.deficit[p] -= done[1]
+                # the overdraw is limited to the packet being charged
+                self.deficit[p] = max(self.deficit[p], 0) - done[1]
             self.min_deficit[p] = min(self.min_deficit[p], self.deficit[p])
         if choice is not None:
             prio = choice % PRIOS

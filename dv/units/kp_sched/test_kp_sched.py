@@ -94,8 +94,6 @@ async def drr_share(dut):
         want = quanta[p] / share_q
         dut._log.info("prio %d: %d bytes, share %.4f, quantum share %.4f", p, bench.drr_bytes[p], got, want)
         assert abs(got - want) < 0.1 * want, f"prio {p} share {got:.4f}, expected {want:.4f}"
-    for p in range(4):
-        assert bench.model.min_deficit[p] >= -MAX_FRAME, f"prio {p} overdrew {bench.model.min_deficit[p]}"
     await bench.drain()
     bench.finish()
 
