@@ -125,11 +125,13 @@ module kp_admission (
   output wire ad_busy;
 
   // stage 2 and 3 links
+  wire qc_he_valid_s1;
+  wire [KP_HE_W-1:0] qc_he_data_s1;
   wire qc_he_valid_s2;
   wire [KP_HE_W-1:0] qc_he_data_s2;
   wire qc_known_s2;
   wire [KP_QE_OCC_W-1:0] qc_occ_s2;
-  wire [KP_QE_LIMIT_W-1:0] qc_limit_s2;
+  wire qc_qp_over_s2;
   wire qc_he_valid_s3;
   wire [KP_HE_W-1:0] qc_he_data_s3;
   wire qc_known_s3;
@@ -167,11 +169,13 @@ module kp_admission (
       .cs_now_us(cs_now_us),
       .ad_admit_s2(ad_admit_s2),
       .ec_cnp_set_s3(ec_cnp_set_s3),
+      .qc_he_valid_s1(qc_he_valid_s1),
+      .qc_he_data_s1(qc_he_data_s1),
       .qc_he_valid_s2(qc_he_valid_s2),
       .qc_he_data_s2(qc_he_data_s2),
       .qc_known_s2(qc_known_s2),
       .qc_occ_s2(qc_occ_s2),
-      .qc_limit_s2(qc_limit_s2),
+      .qc_qp_over_s2(qc_qp_over_s2),
       .qc_he_valid_s3(qc_he_valid_s3),
       .qc_he_data_s3(qc_he_data_s3),
       .qc_known_s3(qc_known_s3),
@@ -187,11 +191,12 @@ module kp_admission (
   ) u_admit (
       .clk(clk),
       .rst_n(rst_n),
+      .qc_he_valid_s1(qc_he_valid_s1),
+      .qc_he_data_s1(qc_he_data_s1),
       .qc_he_valid_s2(qc_he_valid_s2),
       .qc_he_data_s2(qc_he_data_s2),
       .qc_known_s2(qc_known_s2),
-      .qc_occ_s2(qc_occ_s2),
-      .qc_limit_s2(qc_limit_s2),
+      .qc_qp_over_s2(qc_qp_over_s2),
       .lk_rel0_valid(lk_rel0_valid),
       .lk_rel0_qid(lk_rel0_qid),
       .lk_rel1_valid(lk_rel1_valid),

@@ -1,11 +1,12 @@
 module kp_admit (
     clk,
     rst_n,
+    qc_he_valid_s1,
+    qc_he_data_s1,
     qc_he_valid_s2,
     qc_he_data_s2,
     qc_known_s2,
-    qc_occ_s2,
-    qc_limit_s2,
+    qc_qp_over_s2,
     lk_rel0_valid,
     lk_rel0_qid,
     lk_rel1_valid,
@@ -54,11 +55,15 @@ module kp_admit (
 
   input wire clk;
   input wire rst_n;
+  input wire qc_he_valid_s1;
+  // stage 1 reads only the queue and the charge
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [KP_HE_W-1:0] qc_he_data_s1;
+  // verilator lint_on UNUSEDSIGNAL
   input wire qc_he_valid_s2;
   input wire [KP_HE_W-1:0] qc_he_data_s2;
   input wire qc_known_s2;
-  input wire [KP_QE_OCC_W-1:0] qc_occ_s2;
-  input wire [KP_QE_LIMIT_W-1:0] qc_limit_s2;
+  input wire qc_qp_over_s2;
   input wire lk_rel0_valid;
   input wire [KP_QID_W-1:0] lk_rel0_qid;
   input wire lk_rel1_valid;
@@ -98,54 +103,87 @@ module kp_admit (
   reg [CNT_W-1:0] ad_shared_total;
   reg [CNT_W-1:0] ad_charged_total;
 
-  // header fields
+  // stage 1: queue selection and the terms that do not depend on the counters
+  wire [KP_PORT_W-1:0] ad_port_s1 = qc_he_data_s1[KP_HE_PORT_LSB+:KP_PORT_W] & PORT_MASK;
+  wire [KP_PRIO_W-1:0] ad_prio_s1 = qc_he_data_s1[KP_HE_PRIO_LSB+:KP_PRIO_W];
+  wire [N_W-1:0] ad_n_s1 = qc_he_data_s1[KP_HE_CELLS_LSB+:N_W];
+  // the port bits are constant in the one-port build
+  // verilator lint_off UNUSEDSIGNAL
+  wire [KP_QID_W-1:0] ad_qid_s1 = {ad_port_s1, ad_prio_s1};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [SEL_W-1:0] ad_sel_s1 = ad_qid_s1[SEL_W-1:0];
+  wire [CNT_W-1:0] ad_floor_s1 = cs_floor[ad_sel_s1*CNT_W+:CNT_W];
+  reg [CNT_W-1:0] ad_headroom_s1;
+  integer ps;
+
+  always @(*) begin
+    ad_headroom_s1 = {CNT_W{1'b0}};
+    for (ps = 0; ps < NUM_PORTS; ps = ps + 1) begin
+      if (ad_port_s1 == ps[KP_PORT_W-1:0]) begin
+        ad_headroom_s1 = cs_headroom[ps*CNT_W+:CNT_W];
+      end
+    end
+  end
+
+  reg [CNT_W-1:0] ad_floor_s2;
+  reg [CNT_W+1:0] ad_n_less_floor_s2;
+  reg [WIDE_W-1:0] ad_cap_room_s2;
+  reg [KP_ALPHA_W-1:0] ad_alpha_q_s2;
+  reg [CNT_W-1:0] ad_headroom_s2;
+  reg ad_lossless_s2;
+  wire ad_clk_s2;
+
+  kp_clock_gate u_gate_s2 (
+      .clk(clk),
+      .gate_en(qc_he_valid_s1),
+      .test_en(1'b0),
+      .gate_clk(ad_clk_s2)
+  );
+
+  always @(posedge ad_clk_s2) begin
+    ad_floor_s2 <= ad_floor_s1;
+    ad_n_less_floor_s2 <= {{(CNT_W + 2 - N_W) {1'b0}}, ad_n_s1} - {2'b00, ad_floor_s1};
+    ad_cap_room_s2 <= CAP_LIMIT - {{(WIDE_W - N_W) {1'b0}}, ad_n_s1};
+    ad_alpha_q_s2 <= cs_alpha[ad_sel_s1*KP_ALPHA_W+:KP_ALPHA_W];
+    ad_headroom_s2 <= ad_headroom_s1;
+    ad_lossless_s2 <= cs_lossless_mask[ad_sel_s1];
+  end
+
+  // stage 2: header fields
   wire [KP_PORT_W-1:0] ad_port_s2 = qc_he_data_s2[KP_HE_PORT_LSB+:KP_PORT_W] & PORT_MASK;
   wire [KP_PRIO_W-1:0] ad_prio_s2 = qc_he_data_s2[KP_HE_PRIO_LSB+:KP_PRIO_W];
   wire ad_roce_s2 = qc_he_data_s2[KP_HE_ROCE];
   wire [N_W-1:0] ad_n_s2 = qc_he_data_s2[KP_HE_CELLS_LSB+:N_W];
   wire [KP_QID_W-1:0] ad_qid_s2 = {ad_port_s2, ad_prio_s2};
   wire [SEL_W-1:0] ad_sel_s2 = ad_qid_s2[SEL_W-1:0];
+  wire signed [KP_ALPHA_W-1:0] ad_alpha_s2 = ad_alpha_q_s2;
 
   // selected queue
   wire [CNT_W-1:0] ad_fu_s2 = ad_floor_used[ad_sel_s2*CNT_W+:CNT_W];
   wire [CNT_W-1:0] ad_su_s2 = ad_shared_used[ad_sel_s2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ad_floor_s2 = cs_floor[ad_sel_s2*CNT_W+:CNT_W];
-  wire signed [KP_ALPHA_W-1:0] ad_alpha_s2 = cs_alpha[ad_sel_s2*KP_ALPHA_W+:KP_ALPHA_W];
   reg [CNT_W-1:0] ad_hpu_s2;
-  reg [CNT_W-1:0] ad_headroom_s2;
-  integer ps;
 
   always @(*) begin
     ad_hpu_s2 = {CNT_W{1'b0}};
-    ad_headroom_s2 = {CNT_W{1'b0}};
     for (ps = 0; ps < NUM_PORTS; ps = ps + 1) begin
       if (ad_port_s2 == ps[KP_PORT_W-1:0]) begin
         ad_hpu_s2 = ad_hdrm_port_used[ps*CNT_W+:CNT_W];
-        ad_headroom_s2 = cs_headroom[ps*CNT_W+:CNT_W];
       end
     end
   end
 
-  wire ad_lossless_s2 = cs_lossless_mask[ad_sel_s2];
   wire ad_xoff_s2 = pf_xoff[ad_sel_s2];
   wire ad_dropmode_s2 = pf_drop_mode[ad_sel_s2];
 
   assign ad_qdepth_s2 = ad_occ[ad_sel_s2*CNT_W+:CNT_W];
 
-  // cap
-  wire [WIDE_W-1:0] ad_cap_sum_s2 = {2'b00, ad_charged_total} + {2'b00, lk_held_cells} +
-      {{(WIDE_W - N_W) {1'b0}}, ad_n_s2};
-  wire ad_cap_fail_s2 = (ad_cap_sum_s2 > CAP_LIMIT);
-
-  // qp credit limit
-  wire [CNT_W:0] ad_qp_sum_s2 = {1'b0, qc_occ_s2} + {{(CNT_W + 1 - N_W) {1'b0}}, ad_n_s2};
-  wire ad_qp_over_s2 = qc_known_s2 && (qc_limit_s2 != {KP_QE_LIMIT_W{1'b0}}) &&
-      (ad_qp_sum_s2 > {{(CNT_W + 1 - KP_QE_LIMIT_W) {1'b0}}, qc_limit_s2});
+  // cap, against the room left for this charge
+  wire [WIDE_W-1:0] ad_cap_sum_s2 = {2'b00, ad_charged_total} + {2'b00, lk_held_cells};
+  wire ad_cap_fail_s2 = (ad_cap_sum_s2 > ad_cap_room_s2);
 
   // floor part: r = n when the floor is full, else max(fu + n - floor, 0)
   wire ad_floor_full_s2 = (ad_fu_s2 >= ad_floor_s2);
-  wire [CNT_W+1:0] ad_over_s2 = {2'b00, ad_fu_s2} + {{(CNT_W + 2 - N_W) {1'b0}}, ad_n_s2} -
-      {2'b00, ad_floor_s2};
+  wire [CNT_W+1:0] ad_over_s2 = {2'b00, ad_fu_s2} + ad_n_less_floor_s2;
   wire ad_over_neg_s2 = ad_over_s2[CNT_W+1];
   wire [N_W-1:0] ad_r_s2 = ad_floor_full_s2 ? ad_n_s2 :
       ad_over_neg_s2 ? {N_W{1'b0}} : ad_over_s2[N_W-1:0];
@@ -163,9 +201,12 @@ module kp_admit (
   wire ad_shared_ok_s2 = ad_r_zero_s2 ||
       (({{(CNT_W - N_W) {1'b0}}, ad_r_s2} <= ad_free_s2) && (ad_su_s2 < ad_thr_s2));
 
-  // headroom
-  wire [CNT_W:0] ad_hdrm_sum_s2 = {1'b0, ad_hpu_s2} + {{(CNT_W + 1 - N_W) {1'b0}}, ad_r_s2};
-  wire ad_hdrm_ok_s2 = (ad_hdrm_sum_s2 <= {1'b0, ad_headroom_s2});
+  // headroom, against the room left in the port
+  wire [CNT_W:0] ad_hdrm_room_s2 = {1'b0, ad_headroom_s2} - {1'b0, ad_hpu_s2};
+  wire ad_hdrm_ok_s2 = !ad_hdrm_room_s2[CNT_W] &&
+      ({{(CNT_W - N_W) {1'b0}}, ad_r_s2} <= ad_hdrm_room_s2[CNT_W-1:0]);
+
+  wire ad_qp_over_s2 = qc_qp_over_s2;
 
   // decision
   reg ad_admit;
@@ -211,12 +252,13 @@ module kp_admit (
   assign ad_qid_out_s2 = ad_sel_s2;
 
   // charge and release per queue, summed in one update
+  // the released value and the charged value are both formed ahead of the
+  // decision, which then only selects between them
   reg [1:0] ad_rel_hdrm_port[0:NUM_PORTS-1];
   reg [1:0] ad_rel_shared_all;
   wire [1:0] ad_rel_count = {1'b0, lk_rel0_valid} + {1'b0, lk_rel1_valid};
-  wire [N_W-1:0] ad_charge_f = ad_charge_s2 ? ad_f_s2 : {N_W{1'b0}};
-  wire [N_W-1:0] ad_charge_r = ad_charge_s2 ? ad_r_s2 : {N_W{1'b0}};
-  wire [N_W-1:0] ad_charge_n = ad_charge_s2 ? ad_n_s2 : {N_W{1'b0}};
+  wire ad_charge_shared = ad_charge_s2 && !ad_to_hdrm;
+  wire ad_charge_hdrm = ad_charge_s2 && ad_to_hdrm;
 
   wire [1:0] ad_rel_h[0:NQ-1];
   wire [1:0] ad_rel_s[0:NQ-1];
@@ -243,10 +285,14 @@ module kp_admit (
       wire [1:0] take_s = !su_nz ? 2'd0 : ((left_s == 2'd2) && !su_many) ? 2'd1 : left_s;
       wire [1:0] take_f = left_s - take_s;
 
-      wire [N_W-1:0] add_f = mine ? ad_charge_f : {N_W{1'b0}};
-      wire [N_W-1:0] add_s = (mine && !ad_to_hdrm) ? ad_charge_r : {N_W{1'b0}};
-      wire [N_W-1:0] add_h = (mine && ad_to_hdrm) ? ad_charge_r : {N_W{1'b0}};
-      wire [N_W-1:0] add_n = mine ? ad_charge_n : {N_W{1'b0}};
+      wire [CNT_W-1:0] fu_rel = fu - {{(CNT_W - 2) {1'b0}}, take_f};
+      wire [CNT_W-1:0] su_rel = su - {{(CNT_W - 2) {1'b0}}, take_s};
+      wire [CNT_W-1:0] hu_rel = hu - {{(CNT_W - 2) {1'b0}}, take_h};
+      wire [CNT_W-1:0] occ_rel = occ - {{(CNT_W - 2) {1'b0}}, count};
+      wire [CNT_W-1:0] fu_chg = fu_rel + {{(CNT_W - N_W) {1'b0}}, ad_f_s2};
+      wire [CNT_W-1:0] su_chg = su_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+      wire [CNT_W-1:0] hu_chg = hu_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+      wire [CNT_W-1:0] occ_chg = occ_rel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
       wire touch = hit0 || hit1 || (mine && ad_charge_s2);
       wire gclk;
 
@@ -267,10 +313,10 @@ module kp_admit (
           hu  <= {CNT_W{1'b0}};
           occ <= {CNT_W{1'b0}};
         end else begin
-          fu  <= fu + {{(CNT_W - N_W) {1'b0}}, add_f} - {{(CNT_W - 2) {1'b0}}, take_f};
-          su  <= su + {{(CNT_W - N_W) {1'b0}}, add_s} - {{(CNT_W - 2) {1'b0}}, take_s};
-          hu  <= hu + {{(CNT_W - N_W) {1'b0}}, add_h} - {{(CNT_W - 2) {1'b0}}, take_h};
-          occ <= occ + {{(CNT_W - N_W) {1'b0}}, add_n} - {{(CNT_W - 2) {1'b0}}, count};
+          fu  <= (mine && ad_charge_s2) ? fu_chg : fu_rel;
+          su  <= (mine && ad_charge_shared) ? su_chg : su_rel;
+          hu  <= (mine && ad_charge_hdrm) ? hu_chg : hu_rel;
+          occ <= (mine && ad_charge_s2) ? occ_chg : occ_rel;
         end
       end
 
@@ -302,15 +348,15 @@ module kp_admit (
   generate
     for (pt = 0; pt < NUM_PORTS; pt = pt + 1) begin : g_port
       wire mine = (ad_port_s2 == pt);
-      wire [N_W-1:0] add_h = (mine && ad_to_hdrm) ? ad_charge_r : {N_W{1'b0}};
-
       reg [CNT_W-1:0] hpu;
+      wire [CNT_W-1:0] hpu_rel = hpu - {{(CNT_W - 2) {1'b0}}, ad_rel_hdrm_port[pt]};
+      wire [CNT_W-1:0] hpu_chg = hpu_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           hpu <= {CNT_W{1'b0}};
         end else begin
-          hpu <= hpu + {{(CNT_W - N_W) {1'b0}}, add_h} - {{(CNT_W - 2) {1'b0}}, ad_rel_hdrm_port[pt]};
+          hpu <= (mine && ad_charge_hdrm) ? hpu_chg : hpu_rel;
         end
       end
 
@@ -318,17 +364,18 @@ module kp_admit (
     end
   endgenerate
 
-  wire [N_W-1:0] ad_add_shared = ad_to_hdrm ? {N_W{1'b0}} : ad_charge_r;
+  wire [CNT_W-1:0] ad_st_rel = ad_shared_total - {{(CNT_W - 2) {1'b0}}, ad_rel_shared_all};
+  wire [CNT_W-1:0] ad_st_chg = ad_st_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+  wire [CNT_W-1:0] ad_ct_rel = ad_charged_total - {{(CNT_W - 2) {1'b0}}, ad_rel_count};
+  wire [CNT_W-1:0] ad_ct_chg = ad_ct_rel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ad_shared_total  <= {CNT_W{1'b0}};
       ad_charged_total <= {CNT_W{1'b0}};
     end else begin
-      ad_shared_total <= ad_shared_total + {{(CNT_W - N_W) {1'b0}}, ad_add_shared} -
-          {{(CNT_W - 2) {1'b0}}, ad_rel_shared_all};
-      ad_charged_total <= ad_charged_total + {{(CNT_W - N_W) {1'b0}}, ad_charge_n} -
-          {{(CNT_W - 2) {1'b0}}, ad_rel_count};
+      ad_shared_total  <= ad_charge_shared ? ad_st_chg : ad_st_rel;
+      ad_charged_total <= ad_charge_s2 ? ad_ct_chg : ad_ct_rel;
     end
   end
 

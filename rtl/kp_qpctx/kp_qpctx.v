@@ -21,11 +21,13 @@ module kp_qpctx (
     cs_now_us,
     ad_admit_s2,
     ec_cnp_set_s3,
+    qc_he_valid_s1,
+    qc_he_data_s1,
     qc_he_valid_s2,
     qc_he_data_s2,
     qc_known_s2,
     qc_occ_s2,
-    qc_limit_s2,
+    qc_qp_over_s2,
     qc_he_valid_s3,
     qc_he_data_s3,
     qc_known_s3,
@@ -83,11 +85,13 @@ module kp_qpctx (
   // verilator lint_on UNUSEDSIGNAL
   input wire ad_admit_s2;
   input wire ec_cnp_set_s3;
+  output wire qc_he_valid_s1;
+  output wire [KP_HE_W-1:0] qc_he_data_s1;
   output wire qc_he_valid_s2;
   output wire [KP_HE_W-1:0] qc_he_data_s2;
   output wire qc_known_s2;
   output wire [KP_QE_OCC_W-1:0] qc_occ_s2;
-  output wire [KP_QE_LIMIT_W-1:0] qc_limit_s2;
+  output wire qc_qp_over_s2;
   output wire qc_he_valid_s3;
   output wire [KP_HE_W-1:0] qc_he_data_s3;
   output wire qc_known_s3;
@@ -382,7 +386,15 @@ module kp_qpctx (
     endcase
   end
 
+  // credit limit room for this charge: limit - n, negative when n alone exceeds it
+  localparam ROOM_W = KP_QE_OCC_W + 2;
+  wire [KP_QE_LIMIT_W-1:0] qc_limit_s1 = qc_cur_s1[KP_QE_LIMIT_LSB+:KP_QE_LIMIT_W];
+  wire [ROOM_W-1:0] qc_room_s1 = {{(ROOM_W - KP_QE_LIMIT_W) {1'b0}}, qc_limit_s1} -
+      {{(ROOM_W - KP_PKT_CELLS_W) {1'b0}}, qc_he_s1[KP_HE_CELLS_LSB+:KP_PKT_CELLS_W]};
+
   reg [KP_AD_GEV_W-1:0] qc_gev_s2;
+  reg [ROOM_W-1:0] qc_room_s2;
+  reg qc_limited_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,6 +420,8 @@ module kp_qpctx (
     qc_apply_s2 <= qc_apply_s1;
     qc_install_s2 <= (qc_op_s1 == OP_WRITE) && qc_install_s1;
     qc_known_s2_q <= (qc_op_s1 == OP_HDR) && qc_known_s1;
+    qc_room_s2 <= qc_room_s1;
+    qc_limited_s2 <= (qc_limit_s1 != {KP_QE_LIMIT_W{1'b0}});
   end
 
   // stage 2: occupancy of the two youngest older operations
@@ -415,6 +429,12 @@ module kp_qpctx (
   wire qc_hit24 = qc_valid_s4 && (qc_idx_s4 == qc_idx_s2);
   wire [KP_QE_OCC_W-1:0] qc_occ_cur_s2 = qc_hit23 ? qc_entry_s3[KP_QE_OCC_LSB+:KP_QE_OCC_W] :
       qc_hit24 ? qc_entry_s4[KP_QE_OCC_LSB+:KP_QE_OCC_W] : qc_entry_s2[KP_QE_OCC_LSB+:KP_QE_OCC_W];
+
+  // credit limit: occ + n > limit, as occ > limit - n
+  wire signed [ROOM_W-1:0] qc_room_signed_s2 = qc_room_s2;
+  wire signed [ROOM_W-1:0] qc_occ_signed_s2 = {{(ROOM_W - KP_QE_OCC_W) {1'b0}}, qc_occ_cur_s2};
+
+  assign qc_qp_over_s2 = qc_known_s2_q && qc_limited_s2 && (qc_occ_signed_s2 > qc_room_signed_s2);
 
   // occupancy update
   wire [KP_QE_OCC_W:0] qc_occ_sum_s2 = {1'b0, qc_occ_cur_s2} +
@@ -570,7 +590,8 @@ module kp_qpctx (
   assign qc_he_data_s2 = qc_he_s2;
   assign qc_known_s2 = qc_known_s2_q;
   assign qc_occ_s2 = qc_occ_cur_s2;
-  assign qc_limit_s2 = qc_entry_s2[KP_QE_LIMIT_LSB+:KP_QE_LIMIT_W];
+  assign qc_he_valid_s1 = qc_valid_s1 && (qc_op_s1 == OP_HDR);
+  assign qc_he_data_s1 = qc_he_s1;
   assign qc_he_valid_s3 = qc_valid_s3 && (qc_op_s3 == OP_HDR);
   assign qc_he_data_s3 = qc_he_s3;
   assign qc_known_s3 = qc_known_s3_q;
