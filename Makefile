@@ -47,6 +47,7 @@ endif
 include tools/lint.mk
 include tools/elab.mk
 include tools/sim.mk
+include tools/formal.mk
 
 .PHONY: lint elab test check-tools clean FORCE
 FORCE:
