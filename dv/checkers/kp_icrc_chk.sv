@@ -33,11 +33,14 @@ module kp_icrc_chk #(
 
   // exactly one verdict per frame, a fixed time after its last cell
   a_verdict_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY ic_vd_valid == $past(frame_end, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY ic_vd_valid == $past(
+      frame_end, LATENCY
+  ));
 
   a_verdict_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##LATENCY ic_vd_valid |-> port == $past(ig_cell_port, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY ic_vd_valid |-> port == $past(
+      ig_cell_port, LATENCY
+  ));
 
   a_good_ok :
   assert property (@(posedge clk) disable iff (!rst_n) ic_vd_valid |-> ic_vd_data[2] == (reason == VR_OK));
@@ -47,21 +50,24 @@ module kp_icrc_chk #(
 
   // cell error flags decide first, in priority order
   a_abort_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##LATENCY ic_vd_valid && $past(ig_cell_err[2], LATENCY) |-> reason == VR_ABORT);
+  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY ic_vd_valid && $past(
+      ig_cell_err[2], LATENCY
+  ) |-> reason == VR_ABORT);
 
   a_fcs_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##LATENCY ic_vd_valid && $past(ig_cell_err == 3'b001, LATENCY) |-> reason == VR_FCS);
+  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY ic_vd_valid && $past(
+      ig_cell_err == 3'b001, LATENCY
+  ) |-> reason == VR_FCS);
 
   a_oversize_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##LATENCY ic_vd_valid && $past(ig_cell_err == 3'b010, LATENCY) |-> reason == VR_OVERSIZE);
+  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY ic_vd_valid && $past(
+      ig_cell_err == 3'b010, LATENCY
+  ) |-> reason == VR_OVERSIZE);
 
   a_flags_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##LATENCY ic_vd_valid && $past(ig_cell_err == 3'b000, LATENCY)
-      |-> reason != VR_ABORT && reason != VR_FCS && reason != VR_OVERSIZE);
+  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY ic_vd_valid && $past(
+      ig_cell_err == 3'b000, LATENCY
+  ) |-> reason != VR_ABORT && reason != VR_FCS && reason != VR_OVERSIZE);
 
   // statistics events follow the reported reason of the verdict's port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port

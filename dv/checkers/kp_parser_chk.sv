@@ -29,11 +29,15 @@ module kp_parser_chk #(
   end
 
   a_event_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY pa_he_valid == $past(trigger, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY pa_he_valid == $past(
+      trigger, LATENCY
+  ));
 
   a_event_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ##LATENCY pa_he_valid |-> pa_he_data[1:0] == $past(ig_cell_port, LATENCY));
+      ##LATENCY pa_he_valid |-> pa_he_data[1:0] == $past(
+      ig_cell_port, LATENCY
+  ));
 
   // event fields
   a_l3off :

@@ -1,27 +1,27 @@
 module kp_icrc (
-  clk,
-  rst_n,
-  ig_cell_valid,
-  ig_cell_data,
-  ig_cell_port,
-  ig_cell_first,
-  ig_cell_last,
-  ig_cell_bytes,
-  ig_cell_err,
-  cs_rx_clk_en,
-  ic_vd_valid,
-  ic_vd_data,
-  ic_busy,
-  ic_ev
+    clk,
+    rst_n,
+    ig_cell_valid,
+    ig_cell_data,
+    ig_cell_port,
+    ig_cell_first,
+    ig_cell_last,
+    ig_cell_bytes,
+    ig_cell_err,
+    cs_rx_clk_en,
+    ic_vd_valid,
+    ic_vd_data,
+    ic_busy,
+    ic_ev
 );
 
   parameter NUM_PORTS = 1;
 
   // verilator lint_off UNUSEDPARAM
-`include "kp_params.vh"
-`include "kp_cell.vh"
-`include "kp_records.vh"
-`include "kp_stats.vh"
+  `include "kp_params.vh"
+  `include "kp_cell.vh"
+  `include "kp_records.vh"
+  `include "kp_stats.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -81,17 +81,19 @@ module kp_icrc (
   wire hdr_frag;
 
   kp_icrc_hdr u_hdr (
-    .hdr_cell(ig_cell_data[HDR_CELL_BYTES*8-1:0]),
-    .hdr_ntags(hdr_ntags),
-    .hdr_v4(hdr_v4),
-    .hdr_v6(hdr_v6),
-    .hdr_ihl(hdr_ihl),
-    .hdr_iplen(hdr_iplen),
-    .hdr_proto(hdr_proto),
-    .hdr_frag(hdr_frag)
+      .hdr_cell(ig_cell_data[HDR_CELL_BYTES*8-1:0]),
+      .hdr_ntags(hdr_ntags),
+      .hdr_v4(hdr_v4),
+      .hdr_v6(hdr_v6),
+      .hdr_ihl(hdr_ihl),
+      .hdr_iplen(hdr_iplen),
+      .hdr_proto(hdr_proto),
+      .hdr_frag(hdr_frag)
   );
 
-  wire [FIELDS_W-1:0] hdr_fields = {hdr_ntags, hdr_v4, hdr_v6, hdr_ihl, hdr_iplen, hdr_proto, hdr_frag};
+  wire [FIELDS_W-1:0] hdr_fields = {
+    hdr_ntags, hdr_v4, hdr_v6, hdr_ihl, hdr_iplen, hdr_proto, hdr_frag
+  };
 
   wire [NUM_PORTS*FIELDS_W-1:0] ctx_fields;
   wire [NUM_PORTS*CIDX_W-1:0] ctx_cidx;
@@ -106,13 +108,13 @@ module kp_icrc (
 
   always @(*) begin
     port_fields = {FIELDS_W{1'b0}};
-    port_cidx = {CIDX_W{1'b0}};
-    port_count = {KP_LEN_W{1'b0}};
+    port_cidx   = {CIDX_W{1'b0}};
+    port_count  = {KP_LEN_W{1'b0}};
     for (cell_port = 0; cell_port < NUM_PORTS; cell_port = cell_port + 1) begin
       if (cell_sel == cell_port[SEL_W-1:0]) begin
         port_fields = ctx_fields[cell_port*FIELDS_W+:FIELDS_W];
-        port_cidx = ctx_cidx[cell_port*CIDX_W+:CIDX_W];
-        port_count = ctx_count[cell_port*KP_LEN_W+:KP_LEN_W];
+        port_cidx   = ctx_cidx[cell_port*CIDX_W+:CIDX_W];
+        port_count  = ctx_count[cell_port*KP_LEN_W+:KP_LEN_W];
       end
     end
   end
@@ -238,11 +240,11 @@ module kp_icrc (
   integer held_port;
 
   always @(*) begin
-    icrc_held = {ICRC_BYTES * 8{1'b0}};
+    icrc_held  = {ICRC_BYTES * 8{1'b0}};
     dport_held = 16'd0;
     for (held_port = 0; held_port < NUM_PORTS; held_port = held_port + 1) begin
       if (ic_port_s1 == held_port[SEL_W-1:0]) begin
-        icrc_held = ctx_icrc[held_port*ICRC_BYTES*8+:ICRC_BYTES*8];
+        icrc_held  = ctx_icrc[held_port*ICRC_BYTES*8+:ICRC_BYTES*8];
         dport_held = ctx_dport[held_port*16+:16];
       end
     end
@@ -275,16 +277,16 @@ module kp_icrc (
   wire csum_ok;
 
   kp_icrc_csum #(
-    .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS)
   ) u_csum (
-    .clk(clk),
-    .rst_n(rst_n),
-    .port_clk_en(cs_rx_clk_en),
-    .sum_valid(ic_valid_s1),
-    .sum_port(ic_port_s1),
-    .sum_first(ic_first_s1),
-    .sum_words(sum_words),
-    .sum_ok(csum_ok)
+      .clk(clk),
+      .rst_n(rst_n),
+      .port_clk_en(cs_rx_clk_en),
+      .sum_valid(ic_valid_s1),
+      .sum_port(ic_port_s1),
+      .sum_first(ic_first_s1),
+      .sum_words(sum_words),
+      .sum_ok(csum_ok)
   );
 
   // stage 2 onwards: crc datapath, with the verdict inputs alongside
@@ -327,20 +329,20 @@ module kp_icrc (
   end
 
   kp_icrc_crc #(
-    .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS)
   ) u_crc (
-    .clk(clk),
-    .rst_n(rst_n),
-    .port_clk_en(cs_rx_clk_en),
-    .crc_valid(ic_crc_valid_s2),
-    .crc_port(ic_crc_port_s2),
-    .crc_first(ic_crc_first_s2),
-    .crc_l3sel(ic_crc_l3sel_s2),
-    .crc_update(ic_crc_update_s2),
-    .crc_end(ic_crc_end_s2),
-    .crc_shift(ic_crc_shift_s2),
-    .crc_data(ic_crc_data_s2),
-    .crc_result(crc_result)
+      .clk(clk),
+      .rst_n(rst_n),
+      .port_clk_en(cs_rx_clk_en),
+      .crc_valid(ic_crc_valid_s2),
+      .crc_port(ic_crc_port_s2),
+      .crc_first(ic_crc_first_s2),
+      .crc_l3sel(ic_crc_l3sel_s2),
+      .crc_update(ic_crc_update_s2),
+      .crc_end(ic_crc_end_s2),
+      .crc_shift(ic_crc_shift_s2),
+      .crc_data(ic_crc_data_s2),
+      .crc_result(crc_result)
   );
 
   // verdict inputs travel with the cell
@@ -359,7 +361,7 @@ module kp_icrc (
       ic_last_sx <= {(STAGES - 1) {1'b0}};
       ic_csum_ok_s6 <= 1'b0;
       for (stage = 2; stage <= STAGES; stage = stage + 1) begin
-        ic_port_sx[stage] <= {SEL_W{1'b0}};
+        ic_port_sx[stage]  <= {SEL_W{1'b0}};
         ic_check_sx[stage] <= {CHECK_W{1'b0}};
       end
     end else begin
@@ -369,7 +371,7 @@ module kp_icrc (
       ic_port_sx[2] <= ic_port_s1;
       ic_check_sx[2] <= check_s1;
       for (stage = 3; stage <= STAGES; stage = stage + 1) begin
-        ic_port_sx[stage] <= ic_port_sx[stage-1];
+        ic_port_sx[stage]  <= ic_port_sx[stage-1];
         ic_check_sx[stage] <= ic_check_sx[stage-1];
       end
     end
@@ -428,7 +430,7 @@ module kp_icrc (
         for (ev_port = 0; ev_port < NUM_PORTS; ev_port = ev_port + 1) begin
           if (verdict_port == ev_port[SEL_W-1:0]) begin
             ic_ev[ev_port*KP_IC_EV_W+EV_IPCSUM] <= (reason == KP_VR_IPCSUM);
-            ic_ev[ev_port*KP_IC_EV_W+EV_ICRC] <= (reason == KP_VR_ICRC);
+            ic_ev[ev_port*KP_IC_EV_W+EV_ICRC]   <= (reason == KP_VR_ICRC);
             ic_ev[ev_port*KP_IC_EV_W+EV_LENGTH] <= (reason == KP_VR_LENGTH);
           end
         end
@@ -453,32 +455,32 @@ module kp_icrc (
       wire [STAGES:1] stage_hit;
 
       kp_clock_gate u_gate (
-        .clk(clk),
-        .gate_en(cs_rx_clk_en[p]),
-        .test_en(1'b0),
-        .gate_clk(port_clk)
+          .clk(clk),
+          .gate_en(cs_rx_clk_en[p]),
+          .test_en(1'b0),
+          .gate_clk(port_clk)
       );
 
       always @(posedge port_clk or negedge rst_n) begin
         if (!rst_n) begin
           fields_q <= {FIELDS_W{1'b0}};
-          cidx_q <= {CIDX_W{1'b0}};
-          count_q <= {KP_LEN_W{1'b0}};
-          open_q <= 1'b0;
-          dport_q <= 16'd0;
-          icrc_q <= {(ICRC_BYTES * 8) {1'b0}};
+          cidx_q   <= {CIDX_W{1'b0}};
+          count_q  <= {KP_LEN_W{1'b0}};
+          open_q   <= 1'b0;
+          dport_q  <= 16'd0;
+          icrc_q   <= {(ICRC_BYTES * 8) {1'b0}};
         end else begin
           if (cell_hit) begin
             if (ig_cell_first) begin
               fields_q <= hdr_fields;
             end
-            cidx_q <= (cell_cidx == CIDX_MAX) ? CIDX_MAX : (cell_cidx + 1'b1);
+            cidx_q  <= (cell_cidx == CIDX_MAX) ? CIDX_MAX : (cell_cidx + 1'b1);
             count_q <= cell_count;
-            open_q <= !ig_cell_last;
+            open_q  <= !ig_cell_last;
           end
           if (s1_hit) begin
             dport_q <= dport_now;
-            icrc_q <= icrc_now;
+            icrc_q  <= icrc_now;
           end
         end
       end

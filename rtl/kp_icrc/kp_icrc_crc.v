@@ -1,24 +1,24 @@
 module kp_icrc_crc (
-  clk,
-  rst_n,
-  port_clk_en,
-  crc_valid,
-  crc_port,
-  crc_first,
-  crc_l3sel,
-  crc_update,
-  crc_end,
-  crc_shift,
-  crc_data,
-  crc_result
+    clk,
+    rst_n,
+    port_clk_en,
+    crc_valid,
+    crc_port,
+    crc_first,
+    crc_l3sel,
+    crc_update,
+    crc_end,
+    crc_shift,
+    crc_data,
+    crc_result
 );
 
   parameter NUM_PORTS = 1;
 
   // verilator lint_off UNUSEDPARAM
-`include "kp_params.vh"
+  `include "kp_params.vh"
   // verilator lint_on UNUSEDPARAM
-`include "kp_icrc_table.vh"
+  `include "kp_icrc_table.vh"
 
   localparam SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam CRC_W = 32;
@@ -118,7 +118,7 @@ module kp_icrc_crc (
   end
 
   wire [CRC_W-1:0] state_in = ic_first_s3 ? start_state : port_state;
-  reg [CRC_W-1:0] state_next;
+  reg  [CRC_W-1:0] state_next;
 
   always @(*) begin
     for (bit_index = 0; bit_index < CRC_W; bit_index = bit_index + 1) begin
@@ -135,15 +135,15 @@ module kp_icrc_crc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ic_valid_s4 <= 1'b0;
-      ic_port_s4 <= {SEL_W{1'b0}};
-      ic_end_s4 <= 1'b0;
+      ic_port_s4  <= {SEL_W{1'b0}};
+      ic_end_s4   <= 1'b0;
       ic_shift_s4 <= 6'd0;
       ic_state_s4 <= {CRC_W{1'b0}};
     end else begin
       ic_valid_s4 <= ic_valid_s3;
       if (ic_valid_s3) begin
-        ic_port_s4 <= ic_port_s3;
-        ic_end_s4 <= ic_end_s3;
+        ic_port_s4  <= ic_port_s3;
+        ic_end_s4   <= ic_end_s3;
         ic_shift_s4 <= ic_shift_s3;
         ic_state_s4 <= state_next;
       end
@@ -152,7 +152,7 @@ module kp_icrc_crc (
 
   // stage 5: move back over the zero bytes after the end, whole eighths first
   wire [MTX_W-1:0] back8 = KP_ICRC_BACK8[ic_shift_s4[5:3]*MTX_W+:MTX_W];
-  reg [CRC_W-1:0] back8_state;
+  reg  [CRC_W-1:0] back8_state;
 
   always @(*) begin
     for (bit_index = 0; bit_index < CRC_W; bit_index = bit_index + 1) begin
@@ -169,15 +169,15 @@ module kp_icrc_crc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ic_valid_s5 <= 1'b0;
-      ic_port_s5 <= {SEL_W{1'b0}};
-      ic_end_s5 <= 1'b0;
+      ic_port_s5  <= {SEL_W{1'b0}};
+      ic_end_s5   <= 1'b0;
       ic_shift_s5 <= 3'd0;
       ic_state_s5 <= {CRC_W{1'b0}};
     end else begin
       ic_valid_s5 <= ic_valid_s4;
       if (ic_valid_s4) begin
-        ic_port_s5 <= ic_port_s4;
-        ic_end_s5 <= ic_end_s4;
+        ic_port_s5  <= ic_port_s4;
+        ic_end_s5   <= ic_end_s4;
         ic_shift_s5 <= ic_shift_s4[2:0];
         ic_state_s5 <= back8_state;
       end
@@ -186,7 +186,7 @@ module kp_icrc_crc (
 
   // stage 6: remaining bytes, and the result of the frame's end cell
   wire [MTX_W-1:0] back1 = KP_ICRC_BACK1[ic_shift_s5*MTX_W+:MTX_W];
-  reg [CRC_W-1:0] back1_state;
+  reg  [CRC_W-1:0] back1_state;
 
   always @(*) begin
     for (bit_index = 0; bit_index < CRC_W; bit_index = bit_index + 1) begin
@@ -223,10 +223,10 @@ module kp_icrc_crc (
       reg [CRC_W-1:0] final_q;
 
       kp_clock_gate u_gate (
-        .clk(clk),
-        .gate_en(port_clk_en[p]),
-        .test_en(1'b0),
-        .gate_clk(port_clk)
+          .clk(clk),
+          .gate_en(port_clk_en[p]),
+          .test_en(1'b0),
+          .gate_clk(port_clk)
       );
 
       always @(posedge port_clk or negedge rst_n) begin

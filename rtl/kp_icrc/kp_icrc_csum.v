@@ -1,18 +1,18 @@
 module kp_icrc_csum (
-  clk,
-  rst_n,
-  port_clk_en,
-  sum_valid,
-  sum_port,
-  sum_first,
-  sum_words,
-  sum_ok
+    clk,
+    rst_n,
+    port_clk_en,
+    sum_valid,
+    sum_port,
+    sum_first,
+    sum_words,
+    sum_ok
 );
 
   parameter NUM_PORTS = 1;
 
   // verilator lint_off UNUSEDPARAM
-`include "kp_params.vh"
+  `include "kp_params.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -54,15 +54,15 @@ module kp_icrc_csum (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ic_valid_s2 <= 1'b0;
-      ic_port_s2 <= {SEL_W{1'b0}};
+      ic_port_s2  <= {SEL_W{1'b0}};
       ic_first_s2 <= 1'b0;
-      ic_sum4_s2 <= {(GROUPS * SUM4_W) {1'b0}};
+      ic_sum4_s2  <= {(GROUPS * SUM4_W) {1'b0}};
     end else begin
       ic_valid_s2 <= sum_valid;
       if (sum_valid) begin
-        ic_port_s2 <= sum_port;
+        ic_port_s2  <= sum_port;
         ic_first_s2 <= sum_first;
-        ic_sum4_s2 <= sum4;
+        ic_sum4_s2  <= sum4;
       end
     end
   end
@@ -81,16 +81,16 @@ module kp_icrc_csum (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ic_valid_s3 <= 1'b0;
-      ic_port_s3 <= {SEL_W{1'b0}};
-      ic_first_s3 <= 1'b0;
+      ic_valid_s3  <= 1'b0;
+      ic_port_s3   <= {SEL_W{1'b0}};
+      ic_first_s3  <= 1'b0;
       ic_sum_lo_s3 <= {SUM16_W{1'b0}};
       ic_sum_hi_s3 <= {SUM16_W{1'b0}};
     end else begin
       ic_valid_s3 <= ic_valid_s2;
       if (ic_valid_s2) begin
-        ic_port_s3 <= ic_port_s2;
-        ic_first_s3 <= ic_first_s2;
+        ic_port_s3   <= ic_port_s2;
+        ic_first_s3  <= ic_first_s2;
         ic_sum_lo_s3 <= sum16_lo;
         ic_sum_hi_s3 <= sum16_hi;
       end
@@ -126,7 +126,7 @@ module kp_icrc_csum (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ic_valid_s4 <= 1'b0;
-      ic_port_s4 <= {SEL_W{1'b0}};
+      ic_port_s4  <= {SEL_W{1'b0}};
     end else begin
       ic_valid_s4 <= ic_valid_s3;
       if (ic_valid_s3) begin
@@ -154,10 +154,10 @@ module kp_icrc_csum (
       reg [ACC_W-1:0] acc_q;
 
       kp_clock_gate u_gate (
-        .clk(clk),
-        .gate_en(port_clk_en[p]),
-        .test_en(1'b0),
-        .gate_clk(port_clk)
+          .clk(clk),
+          .gate_en(port_clk_en[p]),
+          .test_en(1'b0),
+          .gate_clk(port_clk)
       );
 
       always @(posedge port_clk or negedge rst_n) begin

@@ -1,12 +1,12 @@
 module kp_icrc_hdr (
-  hdr_cell,
-  hdr_ntags,
-  hdr_v4,
-  hdr_v6,
-  hdr_ihl,
-  hdr_iplen,
-  hdr_proto,
-  hdr_frag
+    hdr_cell,
+    hdr_ntags,
+    hdr_v4,
+    hdr_v6,
+    hdr_ihl,
+    hdr_iplen,
+    hdr_proto,
+    hdr_frag
 );
 
   localparam HDR_CELL_BYTES = 32;

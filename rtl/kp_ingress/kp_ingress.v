@@ -1,34 +1,34 @@
 module kp_ingress (
-  clk,
-  rst_n,
-  mac_rx_tdata,
-  mac_rx_tkeep,
-  mac_rx_tvalid,
-  mac_rx_tready,
-  mac_rx_tlast,
-  mac_rx_tuser,
-  cs_port_en,
-  cs_max_frame,
-  cs_rx_hold,
-  cs_rx_clk_en,
-  ig_cell_valid,
-  ig_cell_data,
-  ig_cell_port,
-  ig_cell_first,
-  ig_cell_last,
-  ig_cell_bytes,
-  ig_cell_err,
-  ig_busy,
-  ig_ev
+    clk,
+    rst_n,
+    mac_rx_tdata,
+    mac_rx_tkeep,
+    mac_rx_tvalid,
+    mac_rx_tready,
+    mac_rx_tlast,
+    mac_rx_tuser,
+    cs_port_en,
+    cs_max_frame,
+    cs_rx_hold,
+    cs_rx_clk_en,
+    ig_cell_valid,
+    ig_cell_data,
+    ig_cell_port,
+    ig_cell_first,
+    ig_cell_last,
+    ig_cell_bytes,
+    ig_cell_err,
+    ig_busy,
+    ig_ev
 );
 
   parameter NUM_PORTS = 1;
   parameter MAC_W = 512;
 
   // verilator lint_off UNUSEDPARAM
-`include "kp_params.vh"
-`include "kp_cell.vh"
-`include "kp_stats.vh"
+  `include "kp_params.vh"
+  `include "kp_cell.vh"
+  `include "kp_stats.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam KEEP_W = MAC_W / 8;
@@ -80,35 +80,35 @@ module kp_ingress (
       wire port_clk;
 
       kp_clock_gate u_gate (
-        .clk(clk),
-        .gate_en(cs_rx_clk_en[p]),
-        .test_en(1'b0),
-        .gate_clk(port_clk)
+          .clk(clk),
+          .gate_en(cs_rx_clk_en[p]),
+          .test_en(1'b0),
+          .gate_clk(port_clk)
       );
 
       kp_ingress_port #(
-        .MAC_W(MAC_W)
+          .MAC_W(MAC_W)
       ) u_port (
-        .clk(port_clk),
-        .rst_n(rst_n),
-        .beat_valid(mac_rx_tvalid[p] && rx_ready),
-        .beat_data(mac_rx_tdata[p*MAC_W+:MAC_W]),
-        .beat_keep(mac_rx_tkeep[p*KEEP_W+:KEEP_W]),
-        .beat_last(mac_rx_tlast[p]),
-        .beat_user(mac_rx_tuser[p]),
-        .port_en(cs_port_en[p]),
-        .max_frame(cs_max_frame[p*KP_LEN_W+:KP_LEN_W]),
-        .slot_grant(grant[p]),
-        .slot_ready(port_ready[p]),
-        .slot_urgent(port_urgent[p]),
-        .slot_soon(port_soon[p]),
-        .slot_data(port_data[p*KP_CELL_W+:KP_CELL_W]),
-        .slot_first(port_first[p]),
-        .slot_last(port_last[p]),
-        .slot_bytes(port_bytes[p*KP_CELL_BYTES_W+:KP_CELL_BYTES_W]),
-        .slot_err(port_err[p*KP_CERR_W+:KP_CERR_W]),
-        .port_ev(port_ev[p*KP_IG_EV_W+:KP_IG_EV_W]),
-        .port_busy(port_busy[p])
+          .clk(port_clk),
+          .rst_n(rst_n),
+          .beat_valid(mac_rx_tvalid[p] && rx_ready),
+          .beat_data(mac_rx_tdata[p*MAC_W+:MAC_W]),
+          .beat_keep(mac_rx_tkeep[p*KEEP_W+:KEEP_W]),
+          .beat_last(mac_rx_tlast[p]),
+          .beat_user(mac_rx_tuser[p]),
+          .port_en(cs_port_en[p]),
+          .max_frame(cs_max_frame[p*KP_LEN_W+:KP_LEN_W]),
+          .slot_grant(grant[p]),
+          .slot_ready(port_ready[p]),
+          .slot_urgent(port_urgent[p]),
+          .slot_soon(port_soon[p]),
+          .slot_data(port_data[p*KP_CELL_W+:KP_CELL_W]),
+          .slot_first(port_first[p]),
+          .slot_last(port_last[p]),
+          .slot_bytes(port_bytes[p*KP_CELL_BYTES_W+:KP_CELL_BYTES_W]),
+          .slot_err(port_err[p*KP_CERR_W+:KP_CERR_W]),
+          .port_ev(port_ev[p*KP_IG_EV_W+:KP_IG_EV_W]),
+          .port_busy(port_busy[p])
       );
 
       // the port stays busy while its cell is on the bus so that the taps are clocked
@@ -160,18 +160,18 @@ module kp_ingress (
   integer pick;
 
   always @(*) begin
-    pick_data = {KP_CELL_W{1'b0}};
+    pick_data  = {KP_CELL_W{1'b0}};
     pick_first = 1'b0;
-    pick_last = 1'b0;
+    pick_last  = 1'b0;
     pick_bytes = {KP_CELL_BYTES_W{1'b0}};
-    pick_err = {KP_CERR_W{1'b0}};
+    pick_err   = {KP_CERR_W{1'b0}};
     for (pick = 0; pick < NUM_PORTS; pick = pick + 1) begin
       if (grant[pick]) begin
-        pick_data = port_data[pick*KP_CELL_W+:KP_CELL_W];
+        pick_data  = port_data[pick*KP_CELL_W+:KP_CELL_W];
         pick_first = port_first[pick];
-        pick_last = port_last[pick];
+        pick_last  = port_last[pick];
         pick_bytes = port_bytes[pick*KP_CELL_BYTES_W+:KP_CELL_BYTES_W];
-        pick_err = port_err[pick*KP_CERR_W+:KP_CERR_W];
+        pick_err   = port_err[pick*KP_CERR_W+:KP_CERR_W];
       end
     end
   end
@@ -191,12 +191,12 @@ module kp_ingress (
       ig_cell_valid <= grant_any;
       ig_ev <= port_ev;
       if (grant_any) begin
-        last_port_q <= grant_port;
-        ig_cell_port <= {{(KP_PORT_W - SEL_W) {1'b0}}, grant_port};
+        last_port_q   <= grant_port;
+        ig_cell_port  <= {{(KP_PORT_W - SEL_W) {1'b0}}, grant_port};
         ig_cell_first <= pick_first;
-        ig_cell_last <= pick_last;
+        ig_cell_last  <= pick_last;
         ig_cell_bytes <= pick_bytes;
-        ig_cell_err <= pick_err;
+        ig_cell_err   <= pick_err;
       end
     end
   end

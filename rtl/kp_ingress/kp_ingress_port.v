@@ -1,32 +1,32 @@
 module kp_ingress_port (
-  clk,
-  rst_n,
-  beat_valid,
-  beat_data,
-  beat_keep,
-  beat_last,
-  beat_user,
-  port_en,
-  max_frame,
-  slot_grant,
-  slot_ready,
-  slot_urgent,
-  slot_soon,
-  slot_data,
-  slot_first,
-  slot_last,
-  slot_bytes,
-  slot_err,
-  port_ev,
-  port_busy
+    clk,
+    rst_n,
+    beat_valid,
+    beat_data,
+    beat_keep,
+    beat_last,
+    beat_user,
+    port_en,
+    max_frame,
+    slot_grant,
+    slot_ready,
+    slot_urgent,
+    slot_soon,
+    slot_data,
+    slot_first,
+    slot_last,
+    slot_bytes,
+    slot_err,
+    port_ev,
+    port_busy
 );
 
   parameter MAC_W = 512;
 
   // verilator lint_off UNUSEDPARAM
-`include "kp_params.vh"
-`include "kp_cell.vh"
-`include "kp_stats.vh"
+  `include "kp_params.vh"
+  `include "kp_cell.vh"
+  `include "kp_stats.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam BEAT_BYTES = MAC_W / 8;
@@ -182,8 +182,8 @@ module kp_ingress_port (
       abort_pend_q <= 1'b0;
     end else begin
       if (take) begin
-        room_q <= room_now - beat_bytes_ext;
-        fill_q <= close_cell ? {KP_CELL_BYTES_W{1'b0}} : fill_next;
+        room_q  <= room_now - beat_bytes_ext;
+        fill_q  <= close_cell ? {KP_CELL_BYTES_W{1'b0}} : fill_next;
         first_q <= cell_first && !close_cell;
         if (beat_last_s1) begin
           state_q <= ST_IDLE;

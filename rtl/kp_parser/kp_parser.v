@@ -1,28 +1,28 @@
 module kp_parser (
-  clk,
-  rst_n,
-  ig_cell_valid,
-  ig_cell_data,
-  ig_cell_port,
-  ig_cell_first,
-  ig_cell_last,
-  ig_cell_bytes,
-  cs_trust_dscp,
-  cs_default_prio,
-  cs_pcp_map,
-  cs_dscp_map,
-  cs_max_frame,
-  cs_rx_clk_en,
-  pa_he_valid,
-  pa_he_data,
-  pa_busy
+    clk,
+    rst_n,
+    ig_cell_valid,
+    ig_cell_data,
+    ig_cell_port,
+    ig_cell_first,
+    ig_cell_last,
+    ig_cell_bytes,
+    cs_trust_dscp,
+    cs_default_prio,
+    cs_pcp_map,
+    cs_dscp_map,
+    cs_max_frame,
+    cs_rx_clk_en,
+    pa_he_valid,
+    pa_he_data,
+    pa_busy
 );
 
   parameter NUM_PORTS = 1;
 
   // verilator lint_off UNUSEDPARAM
-`include "kp_params.vh"
-`include "kp_records.vh"
+  `include "kp_params.vh"
+  `include "kp_records.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -85,21 +85,30 @@ module kp_parser (
   wire hdr_frag;
 
   kp_parser_hdr u_hdr (
-    .hdr_cell(ig_cell_data[HDR_CELL_BYTES*8-1:0]),
-    .hdr_ntags(hdr_ntags),
-    .hdr_pcp(hdr_pcp),
-    .hdr_l3off(hdr_l3off),
-    .hdr_v4(hdr_v4),
-    .hdr_v6(hdr_v6),
-    .hdr_ihl(hdr_ihl),
-    .hdr_tclass(hdr_tclass),
-    .hdr_iplen(hdr_iplen),
-    .hdr_proto(hdr_proto),
-    .hdr_frag(hdr_frag)
+      .hdr_cell(ig_cell_data[HDR_CELL_BYTES*8-1:0]),
+      .hdr_ntags(hdr_ntags),
+      .hdr_pcp(hdr_pcp),
+      .hdr_l3off(hdr_l3off),
+      .hdr_v4(hdr_v4),
+      .hdr_v6(hdr_v6),
+      .hdr_ihl(hdr_ihl),
+      .hdr_tclass(hdr_tclass),
+      .hdr_iplen(hdr_iplen),
+      .hdr_proto(hdr_proto),
+      .hdr_frag(hdr_frag)
   );
 
   wire [HDR_W-1:0] hdr_fields = {
-    hdr_ntags, hdr_pcp, hdr_l3off, hdr_v4, hdr_v6, hdr_ihl, hdr_tclass, hdr_iplen, hdr_proto, hdr_frag
+    hdr_ntags,
+    hdr_pcp,
+    hdr_l3off,
+    hdr_v4,
+    hdr_v6,
+    hdr_ihl,
+    hdr_tclass,
+    hdr_iplen,
+    hdr_proto,
+    hdr_frag
   };
 
   // per-port contexts
@@ -121,10 +130,10 @@ module kp_parser (
       reg [UPPER_BYTES*8-1:0] upper_q;
 
       kp_clock_gate u_gate (
-        .clk(clk),
-        .gate_en(cs_rx_clk_en[p]),
-        .test_en(1'b0),
-        .gate_clk(ctx_clk)
+          .clk(clk),
+          .gate_en(cs_rx_clk_en[p]),
+          .test_en(1'b0),
+          .gate_clk(ctx_clk)
       );
 
       always @(posedge ctx_clk or negedge rst_n) begin
@@ -143,7 +152,7 @@ module kp_parser (
 
       always @(posedge ctx_clk) begin
         if (ctx_hit && ig_cell_first) begin
-          hdr_q <= hdr_fields;
+          hdr_q   <= hdr_fields;
           upper_q <= ig_cell_data[UPPER_LO*8+:UPPER_BYTES*8];
         end
       end
@@ -179,19 +188,19 @@ module kp_parser (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pa_valid_s1 <= 1'b0;
-      pa_port_s1 <= {SEL_W{1'b0}};
+      pa_port_s1  <= {SEL_W{1'b0}};
       pa_first_s1 <= 1'b0;
-      pa_last_s1 <= 1'b0;
+      pa_last_s1  <= 1'b0;
       pa_bytes_s1 <= {KP_CELL_BYTES_W{1'b0}};
-      pa_hdr_s1 <= {HDR_W{1'b0}};
+      pa_hdr_s1   <= {HDR_W{1'b0}};
     end else begin
       pa_valid_s1 <= cell_trigger;
       if (cell_trigger) begin
-        pa_port_s1 <= cell_sel;
+        pa_port_s1  <= cell_sel;
         pa_first_s1 <= ig_cell_first;
-        pa_last_s1 <= ig_cell_last;
+        pa_last_s1  <= ig_cell_last;
         pa_bytes_s1 <= ig_cell_bytes;
-        pa_hdr_s1 <= hdr_fields;
+        pa_hdr_s1   <= hdr_fields;
       end
     end
   end
@@ -283,7 +292,9 @@ module kp_parser (
   wire [KP_PRIO_W-1:0] mapped_prio = port_trust ? dscp_prio : pcp_prio;
 
   // first shift of the l4 window by whole 16-byte steps
-  wire [WIN_BYTES*8-1:0] window = {{(WIN_BYTES - UPPER_BYTES - LOWER_BYTES) * 8{1'b0}}, lower_sel, upper_sel};
+  wire [WIN_BYTES*8-1:0] window = {
+    {(WIN_BYTES - UPPER_BYTES - LOWER_BYTES) * 8{1'b0}}, lower_sel, upper_sel
+  };
   // verilator lint_off UNUSEDSIGNAL
   wire [WIN_BYTES*8-1:0] window_shift = window >> {l4_index[3:2], 7'd0};
   // verilator lint_on UNUSEDSIGNAL
@@ -350,7 +361,7 @@ module kp_parser (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pa_he_valid <= 1'b0;
-      pa_he_data <= {KP_HE_W{1'b0}};
+      pa_he_data  <= {KP_HE_W{1'b0}};
     end else begin
       pa_he_valid <= pa_valid_s2;
       if (pa_valid_s2) begin

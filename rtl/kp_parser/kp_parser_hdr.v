@@ -1,19 +1,19 @@
 module kp_parser_hdr (
-  hdr_cell,
-  hdr_ntags,
-  hdr_pcp,
-  hdr_l3off,
-  hdr_v4,
-  hdr_v6,
-  hdr_ihl,
-  hdr_tclass,
-  hdr_iplen,
-  hdr_proto,
-  hdr_frag
+    hdr_cell,
+    hdr_ntags,
+    hdr_pcp,
+    hdr_l3off,
+    hdr_v4,
+    hdr_v6,
+    hdr_ihl,
+    hdr_tclass,
+    hdr_iplen,
+    hdr_proto,
+    hdr_frag
 );
 
   // verilator lint_off UNUSEDPARAM
-`include "kp_params.vh"
+  `include "kp_params.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam [15:0] ETH_CTAG = 16'h8100;
@@ -51,7 +51,7 @@ module kp_parser_hdr (
   wire [15:0] etype = tag1 ? etype2 : (tag0 ? etype1 : etype0);
 
   assign hdr_ntags = tag2 ? 2'd3 : (tag1 ? 2'd2 : (tag0 ? 2'd1 : 2'd0));
-  assign hdr_pcp = tag0 ? hdr_cell[14*8+5+:3] : 3'd0;
+  assign hdr_pcp   = tag0 ? hdr_cell[14*8+5+:3] : 3'd0;
   assign hdr_l3off = tag1 ? L3_TWO_TAGS : (tag0 ? L3_ONE_TAG : L3_UNTAGGED);
 
   // fixed ip header bytes

@@ -3,24 +3,24 @@
 module kp_parser_tb #(
     parameter NUM_PORTS = 1
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      ig_cell_valid,
-    input  logic [             511:0] ig_cell_data,
-    input  logic [               1:0] ig_cell_port,
-    input  logic                      ig_cell_first,
-    input  logic                      ig_cell_last,
-    input  logic [               6:0] ig_cell_bytes,
-    input  logic [     NUM_PORTS-1:0] cs_trust_dscp,
-    input  logic [   NUM_PORTS*3-1:0] cs_default_prio,
-    input  logic [  NUM_PORTS*24-1:0] cs_pcp_map,
-    input  logic [ NUM_PORTS*192-1:0] cs_dscp_map,
-    input  logic [  NUM_PORTS*14-1:0] cs_max_frame,
-    input  logic [     NUM_PORTS-1:0] clk_en_extra,
-    output logic                      pa_he_valid,
-    output logic [              78:0] pa_he_data,
-    output logic [     NUM_PORTS-1:0] pa_busy,
-    output logic [     NUM_PORTS-1:0] cs_rx_clk_en
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     ig_cell_valid,
+    input  logic [            511:0] ig_cell_data,
+    input  logic [              1:0] ig_cell_port,
+    input  logic                     ig_cell_first,
+    input  logic                     ig_cell_last,
+    input  logic [              6:0] ig_cell_bytes,
+    input  logic [    NUM_PORTS-1:0] cs_trust_dscp,
+    input  logic [  NUM_PORTS*3-1:0] cs_default_prio,
+    input  logic [ NUM_PORTS*24-1:0] cs_pcp_map,
+    input  logic [NUM_PORTS*192-1:0] cs_dscp_map,
+    input  logic [ NUM_PORTS*14-1:0] cs_max_frame,
+    input  logic [    NUM_PORTS-1:0] clk_en_extra,
+    output logic                     pa_he_valid,
+    output logic [             78:0] pa_he_data,
+    output logic [    NUM_PORTS-1:0] pa_busy,
+    output logic [    NUM_PORTS-1:0] cs_rx_clk_en
 );
 
   always_comb begin
