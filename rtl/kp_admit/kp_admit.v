@@ -187,7 +187,6 @@ module kp_admit (
   wire ad_over_neg_s2 = ad_over_s2[CNT_W+1];
   wire [N_W-1:0] ad_r_s2 = ad_floor_full_s2 ? ad_n_s2 :
       ad_over_neg_s2 ? {N_W{1'b0}} : ad_over_s2[N_W-1:0];
-  wire [N_W-1:0] ad_f_s2 = ad_n_s2 - ad_r_s2;
   wire ad_r_zero_s2 = (ad_r_s2 == {N_W{1'b0}});
 
   // shared pool with the dynamic threshold
@@ -262,6 +261,25 @@ module kp_admit (
 
   wire [1:0] ad_rel_h[0:NQ-1];
   wire [1:0] ad_rel_s[0:NQ-1];
+  wire [1:0] ad_take_f[0:NQ-1];
+  wire [NQ*CNT_W-1:0] ad_fu_rel;
+  wire [NQ*CNT_W-1:0] ad_su_rel;
+  wire [NQ*CNT_W-1:0] ad_hu_rel;
+  wire [NQ*CNT_W-1:0] ad_occ_rel;
+
+  // charged values of the selected queue, from its released values
+  // a floor that fills ends exactly at the floor, so that sum needs no f
+  wire [CNT_W-1:0] ad_fu_rel_sel = ad_fu_rel[ad_sel_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_su_rel_sel = ad_su_rel[ad_sel_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_hu_rel_sel = ad_hu_rel[ad_sel_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_occ_rel_sel = ad_occ_rel[ad_sel_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_fu_plus_n = ad_fu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
+  wire [CNT_W-1:0] ad_floor_less = ad_floor_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_f[ad_sel_s2]};
+  wire [CNT_W-1:0] ad_fu_chg = ad_floor_full_s2 ? ad_fu_rel_sel :
+      ad_over_neg_s2 ? ad_fu_plus_n : ad_floor_less;
+  wire [CNT_W-1:0] ad_su_chg = ad_su_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+  wire [CNT_W-1:0] ad_hu_chg = ad_hu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+  wire [CNT_W-1:0] ad_occ_chg = ad_occ_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
 
   genvar q;
   generate
@@ -289,15 +307,16 @@ module kp_admit (
       wire [CNT_W-1:0] su_rel = su - {{(CNT_W - 2) {1'b0}}, take_s};
       wire [CNT_W-1:0] hu_rel = hu - {{(CNT_W - 2) {1'b0}}, take_h};
       wire [CNT_W-1:0] occ_rel = occ - {{(CNT_W - 2) {1'b0}}, count};
-      wire [CNT_W-1:0] fu_chg = fu_rel + {{(CNT_W - N_W) {1'b0}}, ad_f_s2};
-      wire [CNT_W-1:0] su_chg = su_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
-      wire [CNT_W-1:0] hu_chg = hu_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
-      wire [CNT_W-1:0] occ_chg = occ_rel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
       wire touch = hit0 || hit1 || (mine && ad_charge_s2);
       wire gclk;
 
       assign ad_rel_h[q] = take_h;
       assign ad_rel_s[q] = take_s;
+      assign ad_take_f[q] = take_f;
+      assign ad_fu_rel[q*CNT_W+:CNT_W] = fu_rel;
+      assign ad_su_rel[q*CNT_W+:CNT_W] = su_rel;
+      assign ad_hu_rel[q*CNT_W+:CNT_W] = hu_rel;
+      assign ad_occ_rel[q*CNT_W+:CNT_W] = occ_rel;
 
       kp_clock_gate u_gate (
           .clk(clk),
@@ -313,10 +332,10 @@ module kp_admit (
           hu  <= {CNT_W{1'b0}};
           occ <= {CNT_W{1'b0}};
         end else begin
-          fu  <= (mine && ad_charge_s2) ? fu_chg : fu_rel;
-          su  <= (mine && ad_charge_shared) ? su_chg : su_rel;
-          hu  <= (mine && ad_charge_hdrm) ? hu_chg : hu_rel;
-          occ <= (mine && ad_charge_s2) ? occ_chg : occ_rel;
+          fu  <= (mine && ad_charge_s2) ? ad_fu_chg : fu_rel;
+          su  <= (mine && ad_charge_shared) ? ad_su_chg : su_rel;
+          hu  <= (mine && ad_charge_hdrm) ? ad_hu_chg : hu_rel;
+          occ <= (mine && ad_charge_s2) ? ad_occ_chg : occ_rel;
         end
       end
 
