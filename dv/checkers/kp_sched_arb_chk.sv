@@ -27,10 +27,10 @@ module kp_sched_arb_chk #(
         sc_take && (sc_sel_prio == p) && !(lk_deq_done && (sc_done_prio == p)) |->
         pend != {PEND_W{1'b1}});
 
-    // quantum at most 65535, overdraw at most one packet
+    // quantum at most 65535, overdraw at most one packet per dequeue in flight
     a_deficit_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (deficit <= 65535) && (deficit >= -16383));
+        (deficit <= 65535) && (deficit >= -((1 << PEND_W) * 16383)));
   end
 
 endmodule

@@ -106,8 +106,6 @@ module kp_sched_arb (
   end
 
   // drr eligibility
-  // a class with an uncharged dequeue is served again only if its deficit covers a
-  // maximum frame or no other class competes, so a deficit overdraws by one packet
   wire [KP_PRIOS-1:0] sc_drr_busy = sc_class_busy & ~cs_strict_mask;
   reg [KP_PRIOS-1:0] sc_drr_elig;
 
@@ -116,12 +114,16 @@ module kp_sched_arb (
   wire sc_replenish = (sc_drr_busy != {KP_PRIOS{1'b0}}) && ((sc_drr_busy & sc_def_pos_q) == {KP_PRIOS{1'b0}});
   wire [KP_PRIOS-1:0] sc_def_pos = sc_replenish ? sc_def_rep_pos_q : sc_def_pos_q;
   wire [KP_PRIOS-1:0] sc_def_big = sc_replenish ? sc_def_rep_big_q : sc_def_big_q;
+  wire [KP_PRIOS-1:0] sc_drr_credit = sc_drr_busy & sc_def_pos;
 
+  // a class whose last dequeue is not charged yet is served again only if its deficit
+  // covers a maximum frame or no other busy class has credit; in the second case the
+  // slot would go unused otherwise, and the extra debt is carried into the next round
   always @(*) begin
     for (e = 0; e < KP_PRIOS; e = e + 1) begin
       sc_drr_elig[e] = !cs_strict_mask[e] && sc_class_ready[e] && sc_def_pos[e] &&
         ((sc_pend_q[e*PEND_W+:PEND_W] == {PEND_W{1'b0}}) || sc_def_big[e] ||
-         ((sc_drr_busy & ~({{(KP_PRIOS - 1) {1'b0}}, 1'b1} << e)) == {KP_PRIOS{1'b0}}));
+         ((sc_drr_credit & ~({{(KP_PRIOS - 1) {1'b0}}, 1'b1} << e)) == {KP_PRIOS{1'b0}}));
     end
   end
 
@@ -189,12 +191,7 @@ module kp_sched_arb (
             sc_def_work = {DEFICIT_W{1'b0}};
           end
         end
-        // a charge landing on a deficit that is already negative leaves it at minus this
-        // packet, so the overdraw stays within one packet even after several dequeues in flight
         if (lk_deq_done && (sc_done_prio == d[KP_PRIO_W-1:0])) begin
-          if (sc_def_work[DEFICIT_W-1]) begin
-            sc_def_work = {DEFICIT_W{1'b0}};
-          end
           sc_def_work = sc_def_work - {{(DEFICIT_W - KP_LEN_W) {1'b0}}, lk_deq_len};
         end
       end

@@ -48,6 +48,7 @@ class Config:
     strict_mask: int = 0
     quanta: tuple = (2048,) * PRIOS
     check_model: bool = True
+    ready_gap: bool = False
 
 
 class SchedBench:
@@ -159,6 +160,8 @@ class SchedBench:
         # the walker takes a new packet only while its own backlog is short
         walker_cells = len(self.walker) + sum(p.cells for _, p in self.done_pipe)
         deq_ready = int(random.random() < cfg.deq_ready_rate and walker_cells < WALKER_CELLS)
+        if cfg.ready_gap and self.deq_cycles and self.deq_cycles[-1] == c - 1:
+            deq_ready = 0
         d.lk_deq_ready.value = deq_ready
 
         done = None

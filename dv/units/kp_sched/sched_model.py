@@ -3,8 +3,9 @@
 The arbiter model follows the scheduling rules cycle by cycle from the inputs the
 scheduler sees: strict priorities first, then deficit round robin per priority with
 a new round when no busy priority has credit left, and round robin over the ports
-of one priority. A dequeue is charged when its length is reported, and a deficit
-never drops below minus the packet just charged.
+of one priority. A dequeue is charged when its length is reported. A priority with
+an uncharged dequeue is served again only if its deficit covers a maximum frame or
+no other busy priority has credit.
 """
 
 import re
@@ -73,12 +74,12 @@ class ArbiterModel:
             if ready[top]:
                 sel = top
         else:
+            credit = [self.deficit[p] + (quanta[p] if replenish else 0) for p in range(PRIOS)]
             for i in range(PRIOS):
                 p = (self.cur + i) % PRIOS
-                others = any(drr_busy[o] for o in range(PRIOS) if o != p)
-                credit = self.deficit[p] + (quanta[p] if replenish else 0)
-                if (not strict[p] and ready[p] and credit > 0
-                        and (self.pend[p] == 0 or credit > MAX_FRAME or not others)):
+                others = any(drr_busy[o] and credit[o] > 0 for o in range(PRIOS) if o != p)
+                if (not strict[p] and ready[p] and credit[p] > 0
+                        and (self.pend[p] == 0 or credit[p] > MAX_FRAME or not others)):
                     sel = p
                     break
         choice = None
@@ -102,8 +103,7 @@ class ArbiterModel:
                 elif self.deficit[p] > 0:
                     self.deficit[p] = 0
             if done is not None and done[0] % PRIOS == p:
-                # the overdraw is limited to the packet being charged
-                self.deficit[p] = max(self.deficit[p], 0) - done[1]
+                self.deficit[p] -= done[1]
             self.min_deficit[p] = min(self.min_deficit[p], self.deficit[p])
         if choice is not None:
             prio = choice % PRIOS

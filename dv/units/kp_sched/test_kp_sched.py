@@ -296,3 +296,22 @@ async def short_read_latency(dut):
     bench.finish()
     dut._log.info("%d packets, %d beats", len(bench.delivered), bench.host_beats)
     assert len(bench.delivered) > 1000
+
+
+@cocotb.test()
+async def drr_rate_unequal_quanta(dut):
+    """Two DRR priorities of 64-byte frames with quanta 1:8 keep one packet every two cycles
+    when the link drops its ready for a cycle after each dequeue and charges two cycles later."""
+    random.seed(23)
+    quanta = (256, 2048, 2048, 2048, 2048, 2048, 2048, 2048)
+    cfg = Config(host_pattern="always", quanta=quanta, done_latency=(2, 2), ready_gap=True)
+    bench = await start(dut, cfg)
+    await bench.run(4200, backlog_producer([0, 1], 4, [64]))
+    window = [c for c in bench.deq_cycles if 200 <= c < 4200]
+    served = [p.qid for p in bench.served[100:]]
+    dut._log.info("%d dequeues in 4000 cycles, prio 0 %d, prio 1 %d", len(window), served.count(0), served.count(1))
+    assert len(window) >= 1990, f"{len(window)} dequeues in 4000 cycles"
+    ratio = served.count(1) / served.count(0)
+    assert 7 < ratio < 9, f"service ratio {ratio:.2f}, expected 8"
+    await bench.drain()
+    bench.finish()
