@@ -24,10 +24,7 @@ module kp_buf_rd_chk (
   a_idle_empties :
   assert property (@(posedge clk) disable iff (!rst_n) !lk_rd_valid && bf_rd_ready |=> !bf_rq_valid_q);
 
-  // a request waits at most one cycle and holds while it waits
-  a_wait_once :
-  assert property (@(posedge clk) disable iff (!rst_n) bf_rq_valid_q && !bf_rd_fire |=> bf_rd_fire);
-
+  // a waiting request holds
   a_wait_stable :
   assert property (@(posedge clk) disable iff (!rst_n) bf_rq_valid_q && !bf_rd_fire |=> $stable(
       bf_rd_cell
@@ -35,8 +32,13 @@ module kp_buf_rd_chk (
       bf_rd_rl
   ));
 
+  a_wait_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rq_valid_q && !bf_rd_fire |-> bf_wr_conflict);
+
   a_waited_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) bf_rq_waited_q |-> bf_rq_valid_q && !bf_wr_conflict);
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rq_waited_q == $past(
+      bf_rq_valid_q && !bf_rd_fire
+  ));
 
 endmodule
 

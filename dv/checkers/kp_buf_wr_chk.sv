@@ -8,6 +8,7 @@ module kp_buf_wr_chk #(
     input logic                 bf_fifo_empty,
     input logic                 bf_ws_valid_q,
     input logic                 bf_ws_load,
+    input logic [          4:0] bf_fifo_count,
     input logic [        575:0] bf_ws_code_q,
     input logic [         13:0] bf_ws_side_q,
     input logic [NUM_PORTS-1:0] lk_port_rej,
@@ -27,10 +28,12 @@ module kp_buf_wr_chk #(
   logic [2:0] wr_bank;
   logic [7:0] cand;
   logic [7:0] below;
+  logic       pressure;
 
   assign wr_bank = bf_wr_bank;
   assign cand = bf_bank_awake & lk_fl_avail;
   assign below = (8'd1 << wr_bank) - 8'd1;
+  assign pressure = bf_fifo_count >= 5'd8;
 
   // the cell bus has no backpressure
   a_fifo_no_overflow :
@@ -83,8 +86,12 @@ module kp_buf_wr_chk #(
 
   a_conflict_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bf_wr_conflict |-> bf_wr_write && bf_rq_valid_s0 && !bf_rq_waited_s0 && (wr_bank == bf_rq_bank_s0) &&
+      bf_wr_conflict |-> bf_wr_write && bf_rq_valid_s0 && (!bf_rq_waited_s0 || pressure) && (wr_bank == bf_rq_bank_s0) &&
       ((cand & ~(8'd1 << bf_rq_bank_s0)) == 8'd0));
+
+  // a read waits at most one cycle unless the fifo is half full
+  a_wait_once :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_rq_waited_s0 && !pressure |-> !bf_wr_conflict);
 
 endmodule
 
@@ -98,6 +105,7 @@ bind kp_buf_wr kp_buf_wr_chk #(
     .bf_fifo_empty  (bf_fifo_empty),
     .bf_ws_valid_q  (bf_ws_valid_q),
     .bf_ws_load     (bf_ws_load),
+    .bf_fifo_count  (bf_fifo_count),
     .bf_ws_code_q   (bf_ws_code_q),
     .bf_ws_side_q   (bf_ws_side_q),
     .lk_port_rej    (lk_port_rej),

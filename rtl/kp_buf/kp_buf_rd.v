@@ -46,8 +46,6 @@ module kp_buf_rd (
   wire bf_rq_take;
   wire bf_rq_gclk;
 
-  // a request waits at most one cycle: a write may take its bank only while
-  // the waited flag is low
   assign bf_rd_fire  = bf_rq_valid_q && !bf_wr_conflict;
   assign bf_rd_ready = !bf_rq_valid_q || bf_rd_fire;
   assign bf_rq_take  = lk_rd_valid && bf_rd_ready;

@@ -32,9 +32,9 @@ module kp_buf_sleep (
   reg [KP_BANKS-1:0] bf_sleep_q;
 
   // quiet time per bank
-  // a bank leaves the live set a few cycles after its last access, so
-  // every bank waits three quiet cycles before it may sleep to let the
-  // pointer memories finish their own writes
+  // the live flags lag the last access, and the pointer memories of a bank
+  // may finish a write after that, so a bank sleeps only after three quiet
+  // cycles
   reg [KP_BANKS*QUIET_W-1:0] bf_quiet_q;
   wire [KP_BANKS-1:0] bf_quiet;
 
@@ -76,9 +76,10 @@ module kp_buf_sleep (
   assign bf_idle = !bf_active && (bf_idle_q >= cs_sleep_idle);
 
   // spare pool
-  // the pool counts banks that are awake or waking and have free cells;
-  // traffic wakes a bank when fewer than two are in it, and a bank above
-  // the pool's lowest three may sleep, which leaves a gap of one
+  // the pool holds the banks that are awake or waking and have free cells.
+  // Traffic wakes a bank when fewer than two are in it, and the highest quiet
+  // bank sleeps only when three or more are, so the two rules never undo
+  // each other.
   wire [KP_BANKS-1:0] bf_pool;
   wire [KP_BANKS-1:0] bf_pool_rest;
   wire [KP_BANKS-1:0] bf_pool_rest2;

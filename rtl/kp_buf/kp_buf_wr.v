@@ -40,6 +40,7 @@ module kp_buf_wr (
   localparam CODE_W = 72;
   localparam FIFO_DEPTH = 16;
   localparam FIFO_COUNT_W = 5;
+  localparam [FIFO_COUNT_W-1:0] FIFO_PRESSURE = 5'd8;
   localparam FIFO_W = KP_CELL_W + KP_PORT_W + 2 + KP_CELL_BYTES_W + KP_CERR_W;
   localparam SIDE_W = FIFO_W - KP_CELL_W;
 
@@ -92,11 +93,12 @@ module kp_buf_wr (
   wire bf_fifo_pop_s0;
   wire bf_ws_load;
 
-  // the cell bus has no backpressure, so ready and count are only observed
-  // by the checker
+  wire [FIFO_COUNT_W-1:0] bf_fifo_count;
+
+  // the cell bus has no backpressure, so the fifo's ready and full are left
+  // to the checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire bf_fifo_wr_ready;
-  wire [FIFO_COUNT_W-1:0] bf_fifo_count;
   wire bf_fifo_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -190,11 +192,16 @@ module kp_buf_wr (
   endgenerate
 
   // bank steering
+  // a read that has waited once goes first, unless the fifo is half full.
+  // Then writes keep the bank and the read waits longer, because only
+  // writes can keep the fifo from overflowing when a single bank has free
+  // cells.
   wire [KP_BANKS-1:0] bf_read_mask;
   wire [KP_BANKS-1:0] bf_cand;
   wire [KP_BANKS-1:0] bf_other;
   wire bf_take_other;
   wire bf_take_read;
+  wire bf_pressure;
   wire bf_any_free;
   reg [KP_BANK_W-1:0] bf_low_bank;
   wire [KP_BANK_W-1:0] bf_wr_bank;
@@ -205,8 +212,10 @@ module kp_buf_wr (
   assign bf_cand = bf_bank_awake & lk_fl_avail;
   assign bf_other = bf_cand & ~bf_read_mask;
   assign bf_take_other = |bf_other;
-  assign bf_take_read = !bf_take_other && (|(bf_cand & bf_read_mask)) && !bf_rq_waited_s0;
+  assign bf_take_read = !bf_take_other && (|(bf_cand & bf_read_mask)) &&
+      (!bf_rq_waited_s0 || bf_pressure);
   assign bf_any_free = |lk_bank_free_nz;
+  assign bf_pressure = bf_fifo_count >= FIFO_PRESSURE;
 
   always @(*) begin
     bf_low_bank = {KP_BANK_W{1'b0}};

@@ -41,6 +41,8 @@ CODE_W = P["KP_BANK_WORD_W"] // LANES
 RS_W = P["KP_RS_W"]
 RL_W = P["KP_RL_W"]
 READ_LATENCY = 3
+FIFO_DEPTH = 16
+FIFO_PRESSURE = 8
 WAKE_CYCLES = 4
 
 
@@ -313,15 +315,15 @@ class BufBench:
                 if int(dut.bf_rd_rl.value) != request.rl:
                     self.fail("read release tag differs")
                 delay = self.cycle - request.taken
-                if delay not in (1, 2):
+                if delay < 1:
                     self.fail(f"bank read {delay} cycles after the request")
                 self.fires.append((self.cycle, request.cell, delay))
                 self.inflight.append((self.cycle, request))
                 self.pending = None
                 self.pending_waited = False
         elif self.pending is not None:
-            if self.pending_waited:
-                self.fail("read waited twice")
+            if self.pending_waited and fifo_count < FIFO_PRESSURE:
+                self.fail("read waited twice with the fifo under half full")
             if not (wr_write and (int(dut.bf_wr_cell.value) >> ROW_W) == self.pending.cell >> ROW_W):
                 self.fail("read delayed without a write into its bank")
             self.pending_waited = True

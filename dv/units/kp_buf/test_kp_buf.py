@@ -2,7 +2,7 @@
 
 import cocotb
 
-from buf_bench import BANKS, CODE_W, LANE_W, LANES, ROW_W, ROWS, BufBench, Config
+from buf_bench import BANKS, CODE_W, FIFO_DEPTH, LANE_W, LANES, ROW_W, ROWS, BufBench, Config
 
 WATCHDOG_US = 2000
 ALL_BANKS = (1 << BANKS) - 1
@@ -91,6 +91,40 @@ async def forced_write_delays_read(dut):
     await bench.drain()
     bench.check_done()
     assert len(bench.delivered) == 24
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def single_bank_full_rate(dut):
+    """With free cells in the read bank alone, writes win once the FIFO is half full."""
+    bench = BufBench(dut, Config(), seed=19)
+    await bench.start()
+    for bank in range(1, BANKS):
+        bench.link.take_all(bank)
+    for _ in range(300):
+        bench.send(bench.random_cell())
+    await bench.drain()
+
+    # every read and every write meets bank 0, with a cell arriving every cycle
+    bench.fires.clear()
+    for _ in range(200):
+        bench.send(bench.random_cell())
+    bench.read_oldest(300)
+    await bench.drain(limit=5000)
+    bench.read_oldest()
+    await bench.drain()
+    bench.check_done()
+
+    delays = [delay for _, _, delay in bench.fires]
+    dut._log.info(
+        "fifo peak %d, %d forced writes, longest read wait %d cycles",
+        bench.fifo_peak,
+        bench.conflicts,
+        max(delays) - 1,
+    )
+    assert not bench.drops
+    assert bench.fifo_peak < FIFO_DEPTH, f"fifo reached {bench.fifo_peak}"
+    assert max(delays) > 2, "no read waited behind a run of writes"
+    assert len(bench.delivered) == 500
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
