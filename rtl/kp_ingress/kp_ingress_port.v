@@ -64,12 +64,12 @@ module kp_ingress_port (
   output wire port_busy;
 
   // input register
-  reg beat_valid_s1;
-  reg [MAC_W-1:0] beat_data_s1;
-  reg [BEAT_BYTES_W-1:0] beat_bytes_s1;
-  reg beat_last_s1;
-  reg beat_user_s1;
-  reg port_en_s1;
+  reg ig_valid_s1;
+  reg [MAC_W-1:0] ig_data_s1;
+  reg [BEAT_BYTES_W-1:0] ig_bytes_s1;
+  reg ig_last_s1;
+  reg ig_user_s1;
+  reg ig_en_s1;
 
   // keep is contiguous from byte 0, so the byte count is the highest set lane plus one
   reg [BEAT_BYTES_W-1:0] beat_bytes;
@@ -86,23 +86,23 @@ module kp_ingress_port (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid_s1 <= 1'b0;
-      beat_bytes_s1 <= {BEAT_BYTES_W{1'b0}};
-      beat_last_s1 <= 1'b0;
-      beat_user_s1 <= 1'b0;
-      port_en_s1 <= 1'b0;
+      ig_valid_s1 <= 1'b0;
+      ig_bytes_s1 <= {BEAT_BYTES_W{1'b0}};
+      ig_last_s1 <= 1'b0;
+      ig_user_s1 <= 1'b0;
+      ig_en_s1 <= 1'b0;
     end else begin
-      beat_valid_s1 <= beat_valid;
-      beat_bytes_s1 <= beat_bytes;
-      beat_last_s1 <= beat_last;
-      beat_user_s1 <= beat_user;
-      port_en_s1 <= port_en;
+      ig_valid_s1 <= beat_valid;
+      ig_bytes_s1 <= beat_bytes;
+      ig_last_s1 <= beat_last;
+      ig_user_s1 <= beat_user;
+      ig_en_s1 <= port_en;
     end
   end
 
   always @(posedge clk) begin
     if (beat_valid) begin
-      beat_data_s1 <= beat_data;
+      ig_data_s1 <= beat_data;
     end
   end
 
@@ -126,30 +126,30 @@ module kp_ingress_port (
   reg rd_slot_q;
 
   // beat decode
-  wire [ROOM_W-1:0] beat_bytes_ext = {{(ROOM_W - BEAT_BYTES_W) {1'b0}}, beat_bytes_s1};
+  wire [ROOM_W-1:0] beat_bytes_ext = {{(ROOM_W - BEAT_BYTES_W) {1'b0}}, ig_bytes_s1};
   wire [ROOM_W-1:0] room_now = (state_q == ST_IDLE) ? {1'b0, max_frame} : room_q;
   wire fill_free = !acc_ready_q[wr_slot_q];
-  wire frame_start = beat_valid_s1 && (state_q == ST_IDLE) && port_en_s1 && !abort_pend_q;
-  wire frame_cont = beat_valid_s1 && (state_q == ST_RECV) && port_en_s1;
+  wire frame_start = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1 && !abort_pend_q;
+  wire frame_cont = ig_valid_s1 && (state_q == ST_RECV) && ig_en_s1;
   wire take = frame_start || frame_cont;
-  wire abort_now = (state_q == ST_RECV) && !port_en_s1;
-  wire over = take && ((beat_bytes_ext > room_now) || ((beat_bytes_ext == room_now) && !beat_last_s1));
+  wire abort_now = (state_q == ST_RECV) && !ig_en_s1;
+  wire over = take && ((beat_bytes_ext > room_now) || ((beat_bytes_ext == room_now) && !ig_last_s1));
   wire cell_first = frame_start || first_q;
 
   wire [KP_CELL_BYTES_W-1:0] fill_base = frame_start ? {KP_CELL_BYTES_W{1'b0}} : fill_q;
-  wire [KP_CELL_BYTES_W-1:0] fill_next = fill_base + {{(KP_CELL_BYTES_W - BEAT_BYTES_W) {1'b0}}, beat_bytes_s1};
+  wire [KP_CELL_BYTES_W-1:0] fill_next = fill_base + {{(KP_CELL_BYTES_W - BEAT_BYTES_W) {1'b0}}, ig_bytes_s1};
   // a cut leaves at most one cell of room, so the low bits of the room are enough
   wire [KP_CELL_BYTES_W-1:0] cut_bytes = fill_base + room_now[KP_CELL_BYTES_W-1:0];
   wire [KP_CELL_BYTES_W-1:0] close_bytes = over ? cut_bytes : fill_next;
-  wire close_cell = take && ((fill_next == CELL_FULL) || beat_last_s1 || over);
-  wire runt = take && beat_last_s1 && cell_first && !over && (fill_next < CELL_MIN);
-  wire fcs_err = take && beat_last_s1 && beat_user_s1 && !over && !runt;
+  wire close_cell = take && ((fill_next == CELL_FULL) || ig_last_s1 || over);
+  wire runt = take && ig_last_s1 && cell_first && !over && (fill_next < CELL_MIN);
+  wire fcs_err = take && ig_last_s1 && ig_user_s1 && !over && !runt;
   wire abort_close = (abort_now && !first_q && fill_free) || (abort_pend_q && fill_free);
   wire abort_defer = abort_now && !first_q && !fill_free;
-  wire skip_end = beat_valid_s1 && beat_last_s1 && (state_q == ST_SKIP);
-  wire idle_skip = beat_valid_s1 && (state_q == ST_IDLE) && !frame_start;
-  wire sync_count = (skip_end && skip_sync_q && (skip_seen_en_q || port_en_s1))
-                 || (idle_skip && beat_last_s1 && port_en_s1);
+  wire skip_end = ig_valid_s1 && ig_last_s1 && (state_q == ST_SKIP);
+  wire idle_skip = ig_valid_s1 && (state_q == ST_IDLE) && !frame_start;
+  wire sync_count = (skip_end && skip_sync_q && (skip_seen_en_q || ig_en_s1))
+                 || (idle_skip && ig_last_s1 && ig_en_s1);
   wire [SEG_W-1:0] fill_seg;
 
   generate
@@ -163,7 +163,7 @@ module kp_ingress_port (
   // events
   always @(*) begin
     port_ev = {KP_IG_EV_W{1'b0}};
-    port_ev[KP_PS_RX_FRAMES] = beat_valid_s1 && (state_q == ST_IDLE) && port_en_s1;
+    port_ev[KP_PS_RX_FRAMES] = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1;
     port_ev[KP_PS_DROP_RUNT] = runt;
     port_ev[KP_PS_DROP_FCS] = fcs_err;
     port_ev[KP_PS_DROP_OVERSIZE] = over;
@@ -185,7 +185,7 @@ module kp_ingress_port (
         room_q  <= room_now - beat_bytes_ext;
         fill_q  <= close_cell ? {KP_CELL_BYTES_W{1'b0}} : fill_next;
         first_q <= cell_first && !close_cell;
-        if (beat_last_s1) begin
+        if (ig_last_s1) begin
           state_q <= ST_IDLE;
         end else if (over) begin
           state_q <= ST_SKIP;
@@ -196,17 +196,17 @@ module kp_ingress_port (
       end else if (abort_now) begin
         fill_q <= {KP_CELL_BYTES_W{1'b0}};
         first_q <= 1'b0;
-        state_q <= (beat_valid_s1 && beat_last_s1) ? ST_IDLE : ST_SKIP;
+        state_q <= (ig_valid_s1 && ig_last_s1) ? ST_IDLE : ST_SKIP;
         skip_sync_q <= 1'b0;
-      end else if (idle_skip && !beat_last_s1) begin
+      end else if (idle_skip && !ig_last_s1) begin
         // frame seen starting while disabled, or while an abort cell waits for a slot
         state_q <= ST_SKIP;
         skip_sync_q <= 1'b1;
-        skip_seen_en_q <= port_en_s1;
+        skip_seen_en_q <= ig_en_s1;
       end else if (skip_end) begin
         state_q <= ST_IDLE;
         skip_seen_en_q <= 1'b0;
-      end else if (beat_valid_s1 && (state_q == ST_SKIP) && port_en_s1) begin
+      end else if (ig_valid_s1 && (state_q == ST_SKIP) && ig_en_s1) begin
         skip_seen_en_q <= 1'b1;
       end
 
@@ -222,7 +222,7 @@ module kp_ingress_port (
   wire slot_push = (close_cell && !runt) || abort_close;
   wire [KP_CELL_BYTES_W-1:0] push_bytes = take ? close_bytes : (abort_now ? fill_q : {KP_CELL_BYTES_W{1'b0}});
   wire push_first = take ? cell_first : 1'b0;
-  wire push_last = take ? (beat_last_s1 || over) : 1'b1;
+  wire push_last = take ? (ig_last_s1 || over) : 1'b1;
   reg [KP_CERR_W-1:0] push_err;
 
   always @(*) begin
@@ -268,7 +268,7 @@ module kp_ingress_port (
   always @(posedge clk) begin
     for (seg = 0; seg < BEATS; seg = seg + 1) begin
       if (take && (fill_seg == seg[SEG_W-1:0])) begin
-        acc_data_q[wr_slot_q][seg*MAC_W+:MAC_W] <= beat_data_s1;
+        acc_data_q[wr_slot_q][seg*MAC_W+:MAC_W] <= ig_data_s1;
       end
     end
   end
@@ -286,6 +286,6 @@ module kp_ingress_port (
   assign slot_last = acc_last_q[rd_slot_q];
   assign slot_bytes = acc_bytes_q[rd_slot_q];
   assign slot_err = acc_err_q[rd_slot_q];
-  assign port_busy = beat_valid_s1 || (state_q == ST_RECV) || (|acc_ready_q) || abort_pend_q;
+  assign port_busy = ig_valid_s1 || (state_q == ST_RECV) || (|acc_ready_q) || abort_pend_q;
 
 endmodule

@@ -10,7 +10,7 @@ from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from scapy.layers.inet import IP, UDP, IPOption_NOP
 from scapy.layers.inet6 import IPv6, IPv6ExtHdrRouting
 from scapy.layers.l2 import ARP, Dot1AD, Dot1Q, Ether
@@ -383,13 +383,6 @@ class CellBus:
     async def wait(self, cycles):
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
-
-
-async def sample(dut, names):
-    """Settled values after a rising edge."""
-    await RisingEdge(dut.clk)
-    await ReadOnly()
-    return {name: int(getattr(dut, name).value) for name in names}
 
 
 def random_roce(rng, min_len=64, max_len=9216):

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from ingress_bench import (CELL_BYTES, EV_FCS, EV_NAMES, EV_OVERSIZE, EV_RUNT, EV_RX, EV_SYNC, IngressBench,
+from ingress_bench import (EV_FCS, EV_NAMES, EV_OVERSIZE, EV_RUNT, EV_SYNC, IngressBench,
                            aborted_cells, compare, expected_cells, frame_bytes, paced_gap)
 
 
@@ -259,7 +259,6 @@ async def clock_enable_from_other_units(dut):
     await bench.drain()
     for port in range(bench.num_ports):
         check_port(bench, port, want[port], totals[port])
-    assert CELL_BYTES == 64 and EV_RX == 0
 
 
 @cocotb.test()
