@@ -1,8 +1,4 @@
-"""Pool boundaries and release order of the admission checks.
-
-Each case states its expected verdict outright, and the scoreboard also
-compares every output with the model in every cycle.
-"""
+"""Pool boundaries and release order, each verdict stated outright."""
 
 import random
 import sys

@@ -157,7 +157,7 @@ async def reset_mid_frame(dut):
     """The MAC holds a frame across reset; its tail is discarded and counted, the next frame passes."""
     bench = await synced(dut, 6)
     frame = frame_bytes(bench.rng, 1000)
-    items = [bench.send(port, frame, beat_gap_rate=0.1) for port in range(bench.num_ports)]
+    items = [bench.send(port, frame) for port in range(bench.num_ports)]
     while any(len(item.accepted) < 3 for item in items):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 0
@@ -176,6 +176,46 @@ async def reset_mid_frame(dut):
         cells, events = expected_cells(nexts[port], 9216)
         events[EV_SYNC] = 1
         check_port(bench, port, cells, events)
+
+
+@cocotb.test()
+async def first_frame_after_reset(dut):
+    """A frame that starts after reset is received; a beat offered from the reset on is not."""
+    bench = IngressBench(dut, 11)
+    full = (1 << bench.num_ports) - 1
+    await bench.start(port_en=full)
+    await bench.wait(1)
+    want = {}
+    for port in range(bench.num_ports):
+        frame = frame_bytes(bench.rng, 100 + 30 * port)
+        bench.send(port, frame)
+        want[port] = expected_cells(frame, 9216)
+    await bench.drain()
+    # a reset while every MAC is idle, and frames that start two cycles after it
+    dut.rst_n.value = 0
+    await bench.wait(3)
+    dut.rst_n.value = 1
+    await bench.wait(2)
+    again = {}
+    for port in range(bench.num_ports):
+        frame = frame_bytes(bench.rng, 200)
+        bench.send(port, frame)
+        again[port] = expected_cells(frame, 9216)
+    await bench.drain()
+    # a frame offered in the first cycle after reset counts as one already in progress
+    dut.rst_n.value = 0
+    await bench.wait(3)
+    for port in range(bench.num_ports):
+        bench.send(port, frame_bytes(bench.rng, 150))
+    dut.rst_n.value = 1
+    await bench.drain()
+    for port in range(bench.num_ports):
+        again[port][1][4] += 1
+    for port in range(bench.num_ports):
+        cells, events = want[port]
+        compare(port, bench.take_cells(port), cells + again[port][0])
+        total = [a + b for a, b in zip(events, again[port][1])]
+        assert bench.take_events(port) == total
 
 
 @cocotb.test()

@@ -1,9 +1,4 @@
-"""Drivers, monitor and scoreboard of the admission pipeline testbench.
-
-The bench samples every input and handshake of a cycle in the read-only
-phase, steps the model by that cycle and checks every output against the
-model's prediction for that exact cycle.
-"""
+"""Admission pipeline testbench: drivers, cycle monitor and scoreboard."""
 
 import random
 from collections import deque

@@ -1,8 +1,8 @@
-"""Cycle-stepped reference model of the admission pipeline.
+"""Reference model of admission, after the interface specification.
 
-The rules follow the interface specification (Admission, QP context, ECN
-marking and CNP requests). Operations are applied in grant order, one stage
-step a cycle, so the model also predicts the cycle of every output.
+The rules are those of the sections Admission, QP context, and ECN marking
+and CNP requests. Stage 2 and stage 3 of each operation are applied in grant
+order in the cycle they occur, so every output is predicted to the cycle.
 """
 
 from collections import deque
