@@ -61,6 +61,18 @@ module kp_ingress (
   wire rx_ready = rst_n && !cs_rx_hold;
   assign mac_rx_tready = {NUM_PORTS{rx_ready}};
 
+  // a beat offered without a break since reset belongs to a frame that started before it,
+  // because a stream source must hold an offered beat until it is taken
+  reg [NUM_PORTS-1:0] held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= {NUM_PORTS{1'b1}};
+    end else begin
+      held_q <= held_q & mac_rx_tvalid & ~mac_rx_tready;
+    end
+  end
+
   // per-port accumulators
   wire [NUM_PORTS-1:0] port_ready;
   wire [NUM_PORTS-1:0] port_urgent;
@@ -96,6 +108,7 @@ module kp_ingress (
           .beat_keep(mac_rx_tkeep[p*KEEP_W+:KEEP_W]),
           .beat_last(mac_rx_tlast[p]),
           .beat_user(mac_rx_tuser[p]),
+          .beat_held(held_q[p]),
           .port_en(cs_port_en[p]),
           .max_frame(cs_max_frame[p*KP_LEN_W+:KP_LEN_W]),
           .slot_grant(grant[p]),

@@ -6,6 +6,7 @@ module kp_ingress_port (
     beat_keep,
     beat_last,
     beat_user,
+    beat_held,
     port_en,
     max_frame,
     slot_grant,
@@ -49,6 +50,7 @@ module kp_ingress_port (
   input wire [BEAT_BYTES-1:0] beat_keep;
   input wire beat_last;
   input wire beat_user;
+  input wire beat_held;
   input wire port_en;
   input wire [KP_LEN_W-1:0] max_frame;
   input wire slot_grant;
@@ -69,6 +71,7 @@ module kp_ingress_port (
   reg [BEAT_BYTES_W-1:0] ig_bytes_s1;
   reg ig_last_s1;
   reg ig_user_s1;
+  reg ig_held_s1;
   reg ig_en_s1;
 
   // keep is contiguous from byte 0, so the byte count is the highest set lane plus one
@@ -90,12 +93,14 @@ module kp_ingress_port (
       ig_bytes_s1 <= {BEAT_BYTES_W{1'b0}};
       ig_last_s1 <= 1'b0;
       ig_user_s1 <= 1'b0;
+      ig_held_s1 <= 1'b0;
       ig_en_s1 <= 1'b0;
     end else begin
       ig_valid_s1 <= beat_valid;
       ig_bytes_s1 <= beat_bytes;
       ig_last_s1 <= beat_last;
       ig_user_s1 <= beat_user;
+      ig_held_s1 <= beat_held;
       ig_en_s1 <= port_en;
     end
   end
@@ -129,7 +134,7 @@ module kp_ingress_port (
   wire [ROOM_W-1:0] beat_bytes_ext = {{(ROOM_W - BEAT_BYTES_W) {1'b0}}, ig_bytes_s1};
   wire [ROOM_W-1:0] room_now = (state_q == ST_IDLE) ? {1'b0, max_frame} : room_q;
   wire fill_free = !acc_ready_q[wr_slot_q];
-  wire frame_start = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1 && !abort_pend_q;
+  wire frame_start = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1 && !ig_held_s1 && !abort_pend_q;
   wire frame_cont = ig_valid_s1 && (state_q == ST_RECV) && ig_en_s1;
   wire take = frame_start || frame_cont;
   wire abort_now = (state_q == ST_RECV) && !ig_en_s1;
@@ -163,7 +168,7 @@ module kp_ingress_port (
   // events
   always @(*) begin
     port_ev = {KP_IG_EV_W{1'b0}};
-    port_ev[KP_PS_RX_FRAMES] = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1;
+    port_ev[KP_PS_RX_FRAMES] = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1 && !ig_held_s1;
     port_ev[KP_PS_DROP_RUNT] = runt;
     port_ev[KP_PS_DROP_FCS] = fcs_err;
     port_ev[KP_PS_DROP_OVERSIZE] = over;
@@ -173,7 +178,7 @@ module kp_ingress_port (
   // frame state update
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ST_SKIP;
+      state_q <= ST_IDLE;
       skip_sync_q <= 1'b1;
       skip_seen_en_q <= 1'b0;
       room_q <= {ROOM_W{1'b0}};
@@ -199,7 +204,7 @@ module kp_ingress_port (
         state_q <= (ig_valid_s1 && ig_last_s1) ? ST_IDLE : ST_SKIP;
         skip_sync_q <= 1'b0;
       end else if (idle_skip && !ig_last_s1) begin
-        // frame seen starting while disabled, or while an abort cell waits for a slot
+        // frame seen starting while disabled, held across reset, or while an abort cell waits for a slot
         state_q <= ST_SKIP;
         skip_sync_q <= 1'b1;
         skip_seen_en_q <= ig_en_s1;
