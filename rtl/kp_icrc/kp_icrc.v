@@ -39,7 +39,7 @@ module kp_icrc (
   localparam [END_W-1:0] FCS_BYTES = 4;
   localparam [END_W-1:0] PAD_FLOOR = 60;
   localparam [6:0] UDP_CSUM_OFF = 7'd6;
-  localparam [7:0] UDP_DPORT_OFF = 8'd2;
+  localparam [6:0] UDP_DPORT_OFF = 7'd2;
   localparam [6:0] BTH_RESV_OFF = 7'd12;
   localparam EV_IPCSUM = KP_PS_DROP_IPCSUM - KP_PS_DROP_IPCSUM;
   localparam EV_ICRC = KP_PS_DROP_ICRC - KP_PS_DROP_IPCSUM;
@@ -132,6 +132,7 @@ module kp_icrc (
   reg [FIELDS_W-1:0] ic_fields_s1;
   reg [CIDX_W-1:0] ic_cidx_s1;
   reg [KP_LEN_W-1:0] ic_count_s1;
+  reg [KP_CELL_BYTES_W-1:0] ic_bytes_s1;
   reg [KP_CELL_W-1:0] ic_data_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -144,6 +145,7 @@ module kp_icrc (
       ic_fields_s1 <= {FIELDS_W{1'b0}};
       ic_cidx_s1 <= {CIDX_W{1'b0}};
       ic_count_s1 <= {KP_LEN_W{1'b0}};
+      ic_bytes_s1 <= {KP_CELL_BYTES_W{1'b0}};
     end else begin
       ic_valid_s1 <= ig_cell_valid;
       if (ig_cell_valid) begin
@@ -154,6 +156,7 @@ module kp_icrc (
         ic_fields_s1 <= cell_fields;
         ic_cidx_s1 <= cell_cidx;
         ic_count_s1 <= cell_count;
+        ic_bytes_s1 <= ig_cell_bytes;
       end
     end
   end
@@ -259,19 +262,23 @@ module kp_icrc (
   end
 
   // udp destination port, in the first or second cell
-  wire [7:0] dport_pos = hdr_end + UDP_DPORT_OFF;
+  wire [6:0] dport_pos = hdr_end[6:0] + UDP_DPORT_OFF;
   wire dport_hit = head_cell && (dport_pos[6] == ic_cidx_s1[0]);
   wire [5:0] dport_lo_pos = dport_pos[5:0] + 6'd1;
-  wire [15:0] dport_cell = {ic_data_s1[dport_pos[5:0]*8+:8], ic_data_s1[dport_lo_pos*8+:8]};
-  wire [15:0] dport_now = dport_hit ? dport_cell : dport_held;
+  // bytes past the end of the frame read as zero, and a new frame forgets the old port
+  wire [7:0] dport_hi = ({1'b0, dport_pos[5:0]} < ic_bytes_s1) ? ic_data_s1[dport_pos[5:0]*8+:8] : 8'd0;
+  wire [7:0] dport_lo = ({1'b0, dport_lo_pos} < ic_bytes_s1) ? ic_data_s1[dport_lo_pos*8+:8] : 8'd0;
+  wire [15:0] dport_now = dport_hit ? {dport_hi, dport_lo} : (ic_first_s1 ? 16'd0 : dport_held);
 
   // frame checks known at the last cell
   wire [END_W-1:0] frame_bytes = {{(END_W - KP_LEN_W) {1'b0}}, ic_count_s1};
   wire [END_W-1:0] frame_data = (frame_bytes > FCS_BYTES) ? (frame_bytes - FCS_BYTES) : {END_W{1'b0}};
   wire [END_W-1:0] pad_limit = PAD_FLOOR + {{(END_W - 4) {1'b0}}, f_ntags, 2'b00};
-  wire is_ip = ((f_v4 && (f_ihl >= 4'd5)) || f_v6) && ({9'd0, hdr_end} <= frame_data);
-  wire is_roce = is_ip && (f_v6 || !f_frag) && (f_proto == PROTO_UDP) && (dport_now == ROCE_PORT)
-              && ({9'd0, dport_pos} + 17'd2 <= frame_data);
+  wire is_ip = (f_v4 && (f_ihl >= 4'd5)) || f_v6;
+  wire is_roce = is_ip && (f_v6 || !f_frag) && (f_proto == PROTO_UDP) && (dport_now == ROCE_PORT);
+  // an IPv4 header past the end of the frame, or an IP length too short to hold the icrc, fails
+  wire hdr_short = {9'd0, hdr_end} > frame_data;
+  wire icrc_short = f_v4 && (f_iplen < 16'd4);
   wire length_bad = is_ip && ((frame_data < ip_end) || ((frame_data > ip_end) && (frame_data > pad_limit)));
 
   wire csum_ok;
@@ -353,7 +360,9 @@ module kp_icrc (
   reg [SEL_W-1:0] ic_port_sx[2:STAGES];
   reg [CHECK_W-1:0] ic_check_sx[2:STAGES];
   reg ic_csum_ok_s6;
-  wire [CHECK_W-1:0] check_s1 = {ic_err_s1, is_ip, f_v4, is_roce, length_bad, ic_last_s1, icrc_now};
+  wire [CHECK_W-1:0] check_s1 = {
+    ic_err_s1, is_ip && f_v4, hdr_short, is_roce, icrc_short, length_bad, icrc_now
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,19 +388,17 @@ module kp_icrc (
 
   // stage 6: verdict
   wire [KP_CERR_W-1:0] v_err;
-  wire v_ip;
-  wire v_v4;
+  wire v_csum_check;
+  wire v_hdr_short;
   wire v_roce;
+  wire v_icrc_short;
   wire v_length_bad;
-  // verilator lint_off UNUSEDSIGNAL
-  wire v_last;
-  // verilator lint_on UNUSEDSIGNAL
   wire [ICRC_BYTES*8-1:0] v_icrc;
 
-  assign {v_err, v_ip, v_v4, v_roce, v_length_bad, v_last, v_icrc} = ic_check_sx[STAGES];
+  assign {v_err, v_csum_check, v_hdr_short, v_roce, v_icrc_short, v_length_bad, v_icrc} = ic_check_sx[STAGES];
 
-  wire crc_bad = v_roce && ((~crc_result) != v_icrc);
-  wire csum_bad = v_ip && v_v4 && !ic_csum_ok_s6;
+  wire crc_bad = v_roce && (v_icrc_short || ((~crc_result) != v_icrc));
+  wire csum_bad = v_csum_check && (v_hdr_short || !ic_csum_ok_s6);
   reg [2:0] reason;
 
   always @(*) begin

@@ -37,9 +37,6 @@ module kp_parser (
   localparam DSCP_COUNT = 64;
   localparam [15:0] ROCE_PORT = 16'd4791;
   localparam [7:0] PROTO_UDP = 8'd17;
-  localparam [7:0] NO_FRAME_END = 8'd128;
-  localparam [7:0] FCS_BYTES = 8'd4;
-  localparam [7:0] SECOND_CELL_BASE = 8'd60;
   localparam [16:0] PAD_FLOOR = 17'd60;
   localparam [16:0] CHARGE_ROUND = 17'd67;
   localparam [KP_LEN_W:0] MAX_ROUND = 63;
@@ -180,7 +177,6 @@ module kp_parser (
   wire cell_trigger = ig_cell_valid && (ig_cell_first ? ig_cell_last : (cell_state == CS_SECOND));
 
   reg pa_first_s1;
-  reg pa_last_s1;
   reg [KP_CELL_BYTES_W-1:0] pa_bytes_s1;
   reg [HDR_W-1:0] pa_hdr_s1;
   reg [KP_CELL_W-1:0] pa_data_s1;
@@ -190,7 +186,6 @@ module kp_parser (
       pa_valid_s1 <= 1'b0;
       pa_port_s1  <= {SEL_W{1'b0}};
       pa_first_s1 <= 1'b0;
-      pa_last_s1  <= 1'b0;
       pa_bytes_s1 <= {KP_CELL_BYTES_W{1'b0}};
       pa_hdr_s1   <= {HDR_W{1'b0}};
     end else begin
@@ -198,7 +193,6 @@ module kp_parser (
       if (cell_trigger) begin
         pa_port_s1  <= cell_sel;
         pa_first_s1 <= ig_cell_first;
-        pa_last_s1  <= ig_cell_last;
         pa_bytes_s1 <= ig_cell_bytes;
         pa_hdr_s1   <= hdr_fields;
       end
@@ -243,8 +237,30 @@ module kp_parser (
   end
 
   wire [HDR_W-1:0] hdr_sel = pa_first_s1 ? pa_hdr_s1 : port_hdr;
-  wire [UPPER_BYTES*8-1:0] upper_sel = pa_first_s1 ? pa_data_s1[UPPER_LO*8+:UPPER_BYTES*8] : port_upper;
-  wire [LOWER_BYTES*8-1:0] lower_sel = pa_first_s1 ? {LOWER_BYTES * 8{1'b0}} : pa_data_s1[0+:LOWER_BYTES*8];
+
+  // l4 window bytes, zero past the end of the frame
+  reg [UPPER_BYTES*8-1:0] upper_sel;
+  reg [LOWER_BYTES*8-1:0] lower_sel;
+  integer win_byte;
+
+  always @(*) begin
+    for (win_byte = 0; win_byte < UPPER_BYTES; win_byte = win_byte + 1) begin
+      if (!pa_first_s1) begin
+        upper_sel[win_byte*8+:8] = port_upper[win_byte*8+:8];
+      end else if (win_byte + UPPER_LO < pa_bytes_s1) begin
+        upper_sel[win_byte*8+:8] = pa_data_s1[(win_byte+UPPER_LO)*8+:8];
+      end else begin
+        upper_sel[win_byte*8+:8] = 8'd0;
+      end
+    end
+    for (win_byte = 0; win_byte < LOWER_BYTES; win_byte = win_byte + 1) begin
+      if (!pa_first_s1 && (win_byte < pa_bytes_s1)) begin
+        lower_sel[win_byte*8+:8] = pa_data_s1[win_byte*8+:8];
+      end else begin
+        lower_sel[win_byte*8+:8] = 8'd0;
+      end
+    end
+  end
 
   wire [1:0] f_ntags;
   wire [2:0] f_pcp;
@@ -259,18 +275,13 @@ module kp_parser (
 
   assign {f_ntags, f_pcp, f_l3off, f_v4, f_v6, f_ihl, f_tclass, f_iplen, f_proto, f_frag} = hdr_sel;
 
-  // frame bytes without fcs that are known here
-  wire [7:0] bytes_ext = {1'b0, pa_bytes_s1};
-  wire [7:0] first_only = (bytes_ext > FCS_BYTES) ? (bytes_ext - FCS_BYTES) : 8'd0;
-  wire [7:0] known_bytes = !pa_last_s1 ? NO_FRAME_END : (pa_first_s1 ? first_only : (SECOND_CELL_BASE + bytes_ext));
-
   // header and l4 offsets
   wire [6:0] hdr_len = f_v4 ? {1'b0, f_ihl, 2'b00} : 7'd40;
-  wire [7:0] l4off = {3'b000, f_l3off} + {1'b0, hdr_len};
-  wire is_ip = ((f_v4 && (f_ihl >= 4'd5)) || f_v6) && (l4off <= known_bytes);
-  wire udp_ok = (f_v6 || !f_frag) && (f_proto == PROTO_UDP) && ((l4off + 8'd4) <= known_bytes);
+  wire [6:0] l4off = {2'b00, f_l3off} + hdr_len;
+  wire is_ip = (f_v4 && (f_ihl >= 4'd5)) || f_v6;
+  wire udp_ok = (f_v6 || !f_frag) && (f_proto == PROTO_UDP);
   // verilator lint_off UNUSEDSIGNAL
-  wire [6:0] l4_delta = l4off[6:0] - L4_BASE;
+  wire [6:0] l4_delta = l4off - L4_BASE;
   // verilator lint_on UNUSEDSIGNAL
   wire [3:0] l4_index = l4_delta[5:2];
 

@@ -177,23 +177,23 @@ class Parsed:
 
 
 def parse(frame_fcs):
-    """Header fields by the interface rules; frame_fcs includes the 4 FCS bytes."""
-    data = frame_fcs
-    size = len(data) - 4
+    """Header fields by the interface rules, from the first 128 bytes of the frame as it is
+    on the cell bus (FCS included), reading zero past its end."""
+    data = bytes(frame_fcs[:128]) + bytes(128 + 64)
     ntags = 0
     offset = 12
-    while ntags < 3 and offset + 2 <= len(data) and be16(data, offset) in TAG_TYPES:
+    while ntags < 3 and be16(data, offset) in TAG_TYPES:
         ntags += 1
         offset += 4
     pcp = data[14] >> 5 if ntags else 0
     result = Parsed(ntags=ntags, l3off=14 + 4 * min(ntags, 2), pcp=pcp)
-    if ntags > 2 or offset + 2 > len(data):
+    if ntags > 2:
         return result
     etype = be16(data, offset)
     l3off = result.l3off
     if etype == 0x0800:
         ihl = data[l3off] & 0x0F
-        if ihl < 5 or l3off + 4 * ihl > size:
+        if ihl < 5:
             return result
         result.ipv = 4
         result.hdr_len = 4 * ihl
@@ -202,8 +202,6 @@ def parse(frame_fcs):
         result.proto = data[l3off + 9]
         result.frag = (be16(data, l3off + 6) & 0x3FFF) != 0
     elif etype == 0x86DD:
-        if l3off + 40 > size:
-            return result
         result.ipv = 6
         result.hdr_len = 40
         result.total = 40 + be16(data, l3off + 4)
@@ -212,9 +210,16 @@ def parse(frame_fcs):
     else:
         return result
     result.l4off = l3off + result.hdr_len
-    if (result.ipv == 6 or not result.frag) and result.proto == 17 and result.l4off + 4 <= size:
+    if (result.ipv == 6 or not result.frag) and result.proto == 17:
         result.roce = be16(data, result.l4off + 2) == ROCE_PORT
     return result
+
+
+def bth_fields(frame_fcs, info):
+    """Opcode, destination QP and PSN, reading zero past the end of the frame."""
+    data = bytes(frame_fcs[:128]) + bytes(128 + 64)
+    bth = info.l4off + 8
+    return data[bth], be24(data, bth + 5), be24(data, bth + 9)
 
 
 def ipv4_checksum_ok(data, l3off, hdr_len):
@@ -241,9 +246,12 @@ def verdict(frame_fcs, err=0):
     ip_end = info.l3off + info.total
     if size < ip_end or (size > ip_end and size > 60 + 4 * info.ntags):
         return VR_LENGTH
-    if info.ipv == 4 and not ipv4_checksum_ok(frame_fcs, info.l3off, info.hdr_len):
-        return VR_IPCSUM
+    if info.ipv == 4:
+        if info.l3off + info.hdr_len > size or not ipv4_checksum_ok(frame_fcs, info.l3off, info.hdr_len):
+            return VR_IPCSUM
     if info.roce:
+        if info.total < 4:
+            return VR_ICRC
         covered = frame_fcs[info.l3off:ip_end - 4]
         expect = icrc_value(covered, info.ipv, info.hdr_len)
         got = int.from_bytes(frame_fcs[ip_end - 4:ip_end], "little")

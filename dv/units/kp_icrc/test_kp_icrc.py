@@ -242,3 +242,32 @@ async def zero_byte_abort_cells(dut):
         got = verdicts.by_port[port][start[port]:]
         assert len(got) == count[port]
         assert set(got) <= {m.VR_OK, m.VR_ABORT} and (m.VR_ABORT in got or count[port] < 3)
+
+
+@cocotb.test()
+async def short_and_mangled_headers(dut):
+    """One- and two-cell frames cut inside their headers, with odd IP lengths, checked against the rules."""
+    rng = random.Random(18)
+    bus, verdicts, num_ports = await setup(dut)
+    frames = []
+    for _ in range(300):
+        ntags = rng.randrange(3)
+        ipv = rng.choice((4, 4, 6))
+        frame = bytearray(m.roce_frame(rng, ntags=ntags, ipv=ipv, options=rng.randrange(11) if ipv == 4 else 0,
+                                       payload=rng.randrange(40)))
+        l3off = 14 + 4 * ntags
+        size = rng.choice((60, 60 + 4 * ntags, 64, 70, 96, 124, 125, len(frame)))
+        frame = bytearray(m.pad_frame(bytes(frame[:size]), size))
+        if rng.random() < 0.5:
+            length = rng.choice((0, 2, 3, 4, 20, 24, size - l3off, size - l3off - 1))
+            if ipv == 4:
+                frame[l3off + 2:l3off + 4] = max(0, length).to_bytes(2, "big")
+            else:
+                frame[l3off + 4:l3off + 6] = max(0, length - 40).to_bytes(2, "big")
+        framed = m.with_fcs(bytes(frame))
+        if ipv == 4 and rng.random() < 0.7 and l3off + 4 * (framed[l3off] & 15) <= len(framed) - 4:
+            framed = m.with_fcs(m.fix_ipv4_checksum(framed)[:-4])
+        frames.append((rng.randrange(num_ports), framed, 0))
+    expected = await run_frames(dut, bus, verdicts, num_ports, frames, rng, gap_rate=0.1)
+    totals = count_reasons(expected)
+    assert len(totals) >= 4, totals

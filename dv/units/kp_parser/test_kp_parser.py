@@ -51,14 +51,7 @@ class Config:
                  "cells": m.charge_cells(frame_fcs, self.max_frame[port])}
         if info.roce:
             event["prio"] = self.dscp[port][info.tclass >> 2] if self.trust[port] else self.pcp[port][info.pcp]
-            bth = info.l4off + 8
-            if bth + 12 <= len(frame_fcs) - 4:
-                event["opcode"] = frame_fcs[bth]
-                event["qpn"] = m.be24(frame_fcs, bth + 5)
-                event["psn"] = m.be24(frame_fcs, bth + 9)
-            else:
-                # the transport header runs past the frame, so its fields are not defined
-                event["opcode"] = event["qpn"] = event["psn"] = None
+            event["opcode"], event["qpn"], event["psn"] = m.bth_fields(frame_fcs, info)
         else:
             event["prio"] = self.default[port]
             event["opcode"] = event["qpn"] = event["psn"] = 0
@@ -111,7 +104,6 @@ async def check_frames(bus, events, config, num_ports, frames, rng, gap_rate=0.0
         got = events.by_port[port][start[port]:]
         assert len(got) == len(expected[port]), f"port {port}: {len(got)} events for {len(expected[port])} frames"
         for index, (have, want) in enumerate(zip(got, expected[port])):
-            have = {key: (None if want[key] is None else value) for key, value in have.items()}
             assert have == want, f"port {port} frame {index}: {have} expected {want}"
     return expected
 
@@ -217,7 +209,7 @@ async def priority_tables(dut):
 
 @cocotb.test()
 async def short_frames(dut):
-    """One-cell frames that end inside the IP or UDP header are not RoCEv2."""
+    """Frames that end inside the IP, UDP or transport header read zero past their end."""
     rng = random.Random(25)
     bus, events, config, num_ports = await setup(dut)
     frames = []
@@ -228,7 +220,7 @@ async def short_frames(dut):
                 frames.append((rng.randrange(num_ports), m.with_fcs(m.pad_frame(frame[:size], size))))
     expected = await check_frames(bus, events, config, num_ports, frames, rng, gap_rate=0.1)
     ipvs = {event["ipv"] for events_of_port in expected.values() for event in events_of_port}
-    assert ipvs == {0, 1, 2}
+    assert ipvs == {1, 2}
 
 
 @cocotb.test()
@@ -272,5 +264,4 @@ async def zero_byte_abort_cells(dut):
         got = events.by_port[port][start[port]:]
         assert len(got) == len(expected[port])
         for have, want in zip(got, expected[port]):
-            have = {key: (None if want[key] is None else value) for key, value in have.items()}
             assert have == want, f"port {port}: {have} expected {want}"
