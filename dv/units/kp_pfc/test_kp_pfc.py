@@ -1,6 +1,7 @@
 import cocotb
+from cocotb.triggers import FallingEdge
 
-from pfc_bench import PRIOS, PfcBench
+from pfc_bench import CNT_W, PRIOS, PfcBench, pack
 
 XOFF_LATENCY_LIMIT = 20
 UNIT_LATENCY_BUDGET = 3
@@ -384,3 +385,104 @@ async def busy_follows_pause_work(dut):
     await wait_frames(bench, port, 2)
     await bench.wait(5)
     assert not (bench.busy_trace[-1] >> port) & 1
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random enqueues, drains and grants on every port, checked against the pause rules."""
+    import random
+
+    bench = PfcBench(dut)
+    for qid in range(bench.nq):
+        set_thresholds(bench, qid, floor=random.randrange(0, 20), xoff=random.randrange(10, 60),
+                       xon=random.randrange(0, 10))
+    for port in range(bench.num_ports):
+        bench.lossless[port] = random.getrandbits(8) | 1
+        bench.refresh[port] = random.randrange(60, 200)
+        bench.quanta[port] = random.getrandbits(16) | 1
+    await bench.start()
+    for mac in bench.macs:
+        mac.grant_delay = random.randrange(0, 12)
+        mac.ready_rate = 0.7
+
+    cycles = 6000
+    enq_log = []
+    hdrm_log = []
+    occ_log = []
+    mark = bench.cycle
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        qid = random.randrange(bench.nq)
+        high = bench.floor[qid] + bench.xoff[qid]
+        enq = random.random() < 0.05
+        hdrm = False
+        if enq:
+            occ = random.randrange(0, high + 20)
+            hdrm = random.random() < 0.2
+            bench.occ[qid] = occ
+            bench.hdrm_nz[qid] = int(hdrm) | (bench.hdrm_nz[qid] if occ else 0)
+            dut.ad_enq_valid.value = 1
+            dut.ad_enq_qid.value = qid
+            dut.ad_enq_hdrm.value = int(hdrm)
+        else:
+            dut.ad_enq_valid.value = 0
+            dut.ad_enq_hdrm.value = 0
+            if random.random() < 0.05:
+                drain = bench.occ[qid] if random.random() < 0.3 else random.randrange(1, 40)
+                bench.occ[qid] = max(0, bench.occ[qid] - drain)
+                if bench.occ[qid] == 0 or random.random() < 0.3:
+                    bench.hdrm_nz[qid] = 0
+        dut.ad_pp_occ.value = pack(bench.occ, CNT_W)
+        dut.ad_pp_hdrm_nz.value = pack(bench.hdrm_nz, 1)
+        enq_log.append((int(enq), qid if enq else None, int(hdrm)))
+        hdrm_log.append(list(bench.hdrm_nz))
+        occ_log.append(list(bench.occ))
+    await FallingEdge(dut.clk)
+    dut.ad_enq_valid.value = 0
+    await bench.wait(400)
+
+    def paused(cycle):
+        return bench.xoff_trace[cycle - 1]
+
+    first_cycle = mark + 1
+    for step, (enq, qid, hdrm) in enumerate(enq_log):
+        cycle = first_cycle + step
+        if not enq:
+            continue
+        port = qid // PRIOS
+        lossless = (bench.lossless[port] >> (qid % PRIOS)) & 1
+        crossing = hdrm or occ_log[step][qid] > bench.floor[qid] + bench.xoff[qid]
+        if lossless and crossing:
+            seen = any((paused(cycle + k) >> qid) & 1 for k in range(1, UNIT_LATENCY_BUDGET + 1))
+            assert seen, f"queue {qid} not paused after the crossing in cycle {cycle}"
+    for step in range(len(occ_log) - 3):
+        cycle = first_cycle + step
+        for qid in range(bench.nq):
+            quiet = all(
+                not hdrm_log[s][qid] and occ_log[s][qid] < bench.floor[qid] + bench.xon[qid]
+                and not (enq_log[s][0] and enq_log[s][1] == qid) for s in range(step, step + 3)
+            )
+            if quiet:
+                assert not (paused(cycle + 3) >> qid) & 1, f"queue {qid} still paused in cycle {cycle + 3}"
+
+    # every frame carries the live state at its grant and the priorities that left since the last frame
+    for port in range(bench.num_ports):
+        frames = bench.frames(port)
+        assert frames, f"port {port} sent no frame"
+        previous = None
+        for frame in frames:
+            fields = frame.parse()
+            live = (paused(frame.gnt_cycle) >> (port * PRIOS)) & 0xFF
+            left = 0
+            first = previous.gnt_cycle if previous else 1
+            for cycle in range(first, frame.gnt_cycle):
+                before = (paused(cycle) >> (port * PRIOS)) & 0xFF
+                after = (paused(cycle + 1) >> (port * PRIOS)) & 0xFF
+                left |= before & ~after
+            assert fields["cev"] == live | left, f"port {port} frame at {frame.gnt_cycle}: cev {fields['cev']:#x}"
+            for prio in range(PRIOS):
+                want = bench.quanta[port] if (live >> prio) & 1 else 0
+                assert fields["times"][prio] == want
+            previous = frame
+        assert bench.ev_xoff[port] + bench.ev_xon[port] == len(frames)
+        dut._log.info("port %d: %d frames, %d with an xoff", port, len(frames), bench.ev_xoff[port])
