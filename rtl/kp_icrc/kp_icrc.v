@@ -182,10 +182,12 @@ module kp_icrc (
   wire [6:0] l3off = L3_UNTAGGED + {3'd0, l3sel, 2'b00};
   wire [6:0] hdr_len = f_v4 ? {1'b0, f_ihl, 2'b00} : IPV6_HDR;
   wire [7:0] hdr_end = {1'b0, l3off} + {1'b0, hdr_len};
-  wire [END_W-1:0] ip_end = {1'b0, f_iplen} + {10'd0, l3off} + (f_v6 ? {10'd0, IPV6_HDR} : {END_W{1'b0}});
-  wire [END_W-1:0] cov_end = ip_end - FCS_BYTES;
+  // one adder each: the small offsets are summed first
+  wire [6:0] ip_base = l3off + (f_v6 ? IPV6_HDR : 7'd0);
+  wire [END_W-1:0] ip_end = {1'b0, f_iplen} + {10'd0, ip_base};
+  wire [END_W-1:0] cov_end = {1'b0, f_iplen} + {10'd0, ip_base - FCS_BYTES[6:0]};
   // verilator lint_off UNUSEDSIGNAL
-  wire [END_W-1:0] cov_last = cov_end - 1'b1;
+  wire [END_W-1:0] cov_last = {1'b0, f_iplen} + {10'd0, ip_base - FCS_BYTES[6:0] - 7'd1};
   // verilator lint_on UNUSEDSIGNAL
   wire [END_W-7:0] cidx_ext = {{(END_W - 6 - CIDX_W) {1'b0}}, ic_cidx_s1};
   wire cov_any = (cidx_ext <= cov_last[END_W-1:6]);
