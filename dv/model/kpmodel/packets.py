@@ -160,3 +160,16 @@ def parse_pfc(frame):
     times = struct.unpack(">8H", body[4:20])
     return {"dst": pkt.dst, "src": pkt.src, "type": pkt.type, "opcode": opcode, "enables": enables,
             "times": times, "tail": body[20:]}
+
+
+def with_psn(frame, l3off, psn):
+    """Copy of a RoCEv2 frame with another PSN and its ICRC recomputed."""
+    data = bytearray(frame)
+    version = data[l3off] >> 4
+    udp = l3off + ((data[l3off] & 0xF) * 4 if version == 4 else 40)
+    ip_len = int.from_bytes(data[l3off + 2:l3off + 4], "big") if version == 4 else \
+        40 + int.from_bytes(data[l3off + 4:l3off + 6], "big")
+    data[udp + 8 + 9:udp + 8 + 12] = (psn & 0xFFFFFF).to_bytes(3, "big")
+    end = l3off + ip_len
+    data[end - 4:end] = icrc(bytes(data[l3off:end]))
+    return bytes(data)

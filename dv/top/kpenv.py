@@ -1,0 +1,510 @@
+import logging
+import os
+import random
+import sys
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
+from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
+                           AxiStreamSource)
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
+
+from kpmodel import KpModel, Meta, QpEntry, packets, qp_data, regs  # noqa: E402
+
+CLK_NS = 3
+HOST_BYTES = 64
+RESP_OKAY = 0
+RESP_SLVERR = 2
+
+
+class CheckError(AssertionError):
+    pass
+
+
+class WireFrame:
+    def __init__(self, wire, fcs_error, port, label):
+        self.wire = wire
+        self.fcs_error = fcs_error
+        self.port = port
+        self.label = label
+        self.outcome = None
+
+
+def random_pause(rng, busy):
+    """Pause generator that stalls about busy of the cycles."""
+    while True:
+        yield rng.random() < busy
+
+
+def burst_pause(rng, run, stall):
+    """Long runs of ready and long stalls."""
+    while True:
+        for _ in range(rng.randint(1, run)):
+            yield False
+        for _ in range(rng.randint(1, stall)):
+            yield True
+
+
+class KpEnv:
+    def __init__(self, dut, seed=1, num_ports=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.num_ports = num_ports
+        self.model = KpModel(num_ports)
+        self.errors = []
+        self.cycle = 0
+
+        dut.rst_n.value = Immediate(1)
+        dut.qreqn.value = 1
+        dut.pfc_gnt.value = 0
+        dut.pfc_tready.value = 1
+        dut.cr_tvalid.value = 0
+        dut.cr_tdata.value = 0
+        dut.cnp_tready.value = 1
+        dut.clk.value = Immediate(0)
+        self.clock_started = False
+
+        # the mac keeps its frame across a reset, as a real link does
+        self.mac = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mac_rx"), dut.clk)
+        self.mac.log.setLevel("WARNING")
+        self.host = AxiStreamSink(AxiStreamBus.from_prefix(dut, "host"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.host.log.setLevel("WARNING")
+        self.pfc = AxiStreamSink(AxiStreamBus.from_prefix(dut, "pfc"), dut.clk, dut.rst_n,
+                                 reset_active_level=False)
+        self.pfc.log.setLevel("WARNING")
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        logging.getLogger(f"cocotb.{dut._name}.s_axil").setLevel("WARNING")
+
+        # scoreboard
+        self.expected = {}
+        self.received = 0
+        self.host_bytes = 0
+        self.first_host_cycle = None
+        self.last_host_cycle = None
+        self.keep_delivered = False
+        self.delivered = []
+
+        # credit return
+        self.credit_queue = deque()
+        self.credit_hold = False
+        self.credit_echo = True
+        self.credit_gap = 3
+        self.credits_returned = 0
+
+        # cnp and pfc
+        self.cnp_seen = []
+        self.cnp_ready_busy = 0.0
+        self.pfc_frames = []
+        self.pfc_grant_delay = 4
+
+        self.in_reset = True
+        self.port_up = False
+        self.reset_cycle = 0
+        self.mac_frames = deque()
+        self.mac_record = None
+        self.next_label = None
+        cocotb.start_soon(self._cycle_counter())
+        cocotb.start_soon(self._host_monitor())
+        cocotb.start_soon(self._credit_driver())
+        cocotb.start_soon(self._cnp_sink())
+        cocotb.start_soon(self._pfc_mac())
+        cocotb.start_soon(self._pfc_monitor())
+        cocotb.start_soon(self._protocol_monitor())
+
+    def error(self, text):
+        self.log.error(text)
+        self.errors.append(text)
+
+    def check(self):
+        if self.errors:
+            raise CheckError(f"{len(self.errors)} check failures, first: {self.errors[0]}")
+
+    # background tasks
+    async def _cycle_counter(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def _host_monitor(self):
+        while True:
+            frame = await self.host.recv(compact=False)
+            self._host_packet(frame)
+
+    def _host_packet(self, frame):
+        lanes = len(frame.tdata)
+        beats = lanes // HOST_BYTES
+        data = bytes(frame.tdata[i] for i in range(lanes) if frame.tkeep[i])
+        tuser = [frame.tuser[beat * HOST_BYTES] for beat in range(beats)]
+        first, last = tuser[0], tuser[-1]
+        meta = Meta.unpack(first, last)
+        self.received += 1
+        self.host_bytes += len(data)
+        if self.first_host_cycle is None:
+            self.first_host_cycle = self.cycle
+        self.last_host_cycle = self.cycle
+
+        # tuser bits without a field are zero
+        meta_mask = (1 << 93) - 1
+        ecc_bit = 1 << 95
+        for index, value in enumerate(tuser):
+            allowed = 0
+            if index == 0:
+                allowed |= meta_mask
+            if index == beats - 1:
+                allowed |= ecc_bit
+            if value & ~allowed:
+                self.error(f"host packet {self.received}: tuser 0x{value:x} on beat {index} has bits outside its fields")
+        for beat in range(beats - 1):
+            if not all(frame.tkeep[beat * HOST_BYTES:(beat + 1) * HOST_BYTES]):
+                self.error(f"host packet {self.received}: partial tkeep before the last beat")
+
+        key = (meta.port, meta.qprio)
+        queue = self.expected.get(key)
+        if not queue:
+            self.error(f"unexpected host packet: queue {key}, {len(data)} bytes, meta {meta}")
+            return
+        expected = queue.popleft()
+        if data != expected.data:
+            diff = next((i for i in range(min(len(data), len(expected.data))) if data[i] != expected.data[i]),
+                        min(len(data), len(expected.data)))
+            self.error(f"host packet on queue {key}: data differs at byte {diff} "
+                       f"(length {len(data)}, expected {len(expected.data)})")
+        if meta != expected.meta:
+            self.error(f"host packet on queue {key}: metadata {meta}, expected {expected.meta}")
+        self.model.delivered(expected.meta, expected.cells_used)
+        if self.keep_delivered:
+            self.delivered.append((meta, data))
+        if meta.roce and self.credit_echo:
+            self.credit_queue.append((meta.qpn, meta.gen, meta.cells))
+
+    async def _credit_driver(self):
+        dut = self.dut
+        while True:
+            if self.credit_queue and not self.credit_hold and not self.in_reset:
+                qpn, gen, cells = self.credit_queue.popleft()
+                dut.cr_tdata.value = (cells << 32) | (self.rng.randint(0, 15) << 28) | (gen << 24) | qpn
+                dut.cr_tvalid.value = 1
+                while True:
+                    await RisingEdge(dut.clk)
+                    if self.in_reset:
+                        break
+                    if dut.cr_tready.value:
+                        self.model.credit_return(qpn, gen, cells)
+                        self.credits_returned += 1
+                        break
+                dut.cr_tvalid.value = 0
+                for _ in range(self.rng.randint(0, self.credit_gap)):
+                    await RisingEdge(dut.clk)
+            else:
+                await RisingEdge(dut.clk)
+
+    async def send_credit(self, qpn, gen, cells):
+        """One return now, outside the echo queue."""
+        dut = self.dut
+        dut.cr_tdata.value = (cells << 32) | (gen << 24) | qpn
+        dut.cr_tvalid.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.cr_tready.value:
+                break
+        dut.cr_tvalid.value = 0
+        self.model.credit_return(qpn, gen, cells)
+        self.credits_returned += 1
+
+    async def _cnp_sink(self):
+        dut = self.dut
+        while True:
+            dut.cnp_tready.value = int(self.rng.random() >= self.cnp_ready_busy)
+            await RisingEdge(dut.clk)
+            if dut.cnp_tvalid.value and dut.cnp_tready.value:
+                value = int(dut.cnp_tdata.value)
+                self.cnp_seen.append((value & 0xFFFFFF, (value >> 24) & 3))
+
+    async def _pfc_mac(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.pfc_req.value) & 1:
+                for _ in range(self.pfc_grant_delay):
+                    await RisingEdge(dut.clk)
+                dut.pfc_gnt.value = 1
+                await RisingEdge(dut.clk)
+                dut.pfc_gnt.value = 0
+                # wait for the frame before looking at the request again
+                while not (int(dut.pfc_tvalid.value) & 1 and int(dut.pfc_tready.value) & 1 and
+                           int(dut.pfc_tlast.value) & 1):
+                    await RisingEdge(dut.clk)
+
+    async def _pfc_monitor(self):
+        while True:
+            frame = await self.pfc.recv()
+            data = bytes(frame.tdata)
+            self.pfc_frames.append(packets.parse_pfc(data))
+            if len(data) != 60:
+                self.error(f"PFC frame of {len(data)} bytes")
+
+    async def _protocol_monitor(self):
+        dut = self.dut
+        held = None
+        while True:
+            await RisingEdge(dut.clk)
+            if self.in_reset:
+                held = None
+                continue
+            valid = dut.host_tvalid.value
+            ready = dut.host_tready.value
+            if held is not None:
+                now = (int(dut.host_tdata.value), int(dut.host_tkeep.value), int(dut.host_tlast.value),
+                       int(dut.host_tuser.value))
+                if now != held:
+                    self.error(f"host outputs changed while stalled at cycle {self.cycle}")
+            if valid and not ready:
+                held = (int(dut.host_tdata.value), int(dut.host_tkeep.value), int(dut.host_tlast.value),
+                        int(dut.host_tuser.value))
+            else:
+                held = None
+            if int(dut.mac_rx_tvalid.value) and int(dut.mac_rx_tready.value):
+                if self.mac_record is None:
+                    if self.mac_frames:
+                        self.mac_record = self.mac_frames.popleft()
+                        self._model_receive(self.mac_record)
+                    else:
+                        self.error(f"a MAC beat at cycle {self.cycle} that the testbench did not send")
+                        self.mac_record = WireFrame(b"", False, 0, None)
+                if int(dut.mac_rx_tlast.value):
+                    if self.mac_record.label is not None:
+                        self.log.info("mac frame %s ends at cycle %d", self.mac_record.label, self.cycle)
+                    self.mac_record = None
+            if self.port_up and not int(dut.mac_rx_tready.value):
+                self.error(f"mac_rx_tready low at cycle {self.cycle} while the block runs")
+                self.port_up = False
+
+    # registers
+    async def write(self, addr, value, model=True):
+        resp = await self.axil.write(addr, int(value).to_bytes(4, "little"))
+        if int(resp.resp) != RESP_OKAY:
+            self.error(f"write 0x{addr:04x}: response {resp.resp}")
+        if model:
+            self.model.write(addr, value)
+
+    async def read(self, addr):
+        resp = await self.axil.read(addr, 4)
+        if int(resp.resp) != RESP_OKAY:
+            self.error(f"read 0x{addr:04x}: response {resp.resp}")
+        return int.from_bytes(resp.data, "little")
+
+    async def read_resp(self, addr):
+        resp = await self.axil.read(addr, 4)
+        return int.from_bytes(resp.data, "little"), int(resp.resp)
+
+    async def write_resp(self, addr, value):
+        resp = await self.axil.write(addr, int(value).to_bytes(4, "little"))
+        return int(resp.resp)
+
+    async def read64(self, addr):
+        low = await self.read(addr)
+        high = await self.read(addr + 4)
+        return (high << 32) | low
+
+    async def qp_wait(self):
+        for _ in range(1000):
+            if not (await self.read(regs.QP_CMD)) & regs.QP_CMD_BUSY:
+                return
+        raise CheckError("QP_CMD.BUSY stuck")
+
+    async def qp_write(self, index, value):
+        await self.write(regs.QP_INDEX, index)
+        await self.write(regs.QP_DATA_LO, value & 0xFFFFFFFF)
+        await self.write(regs.QP_DATA_HI, value >> 32)
+        await self.write(regs.QP_CMD, regs.QP_CMD_WRITE)
+        await self.qp_wait()
+
+    async def qp_install(self, qpn, **fields):
+        await self.qp_write(qpn & 0xFFF, qp_data(qpn, **fields))
+
+    async def qp_remove(self, qpn):
+        await self.qp_write(qpn & 0xFFF, qp_data(qpn, valid=False))
+
+    async def qp_read(self, index):
+        await self.write(regs.QP_INDEX, index, model=False)
+        await self.write(regs.QP_CMD, regs.QP_CMD_READ, model=False)
+        await self.qp_wait()
+        low = await self.read(regs.QP_DATA_LO)
+        high = await self.read(regs.QP_DATA_HI)
+        return QpEntry.unpack((high << 32) | low)
+
+    # bring-up
+    async def reset(self, cycles=8):
+        self.in_reset = True
+        self.port_up = False
+        self.dut.rst_n.value = 0
+        if not self.clock_started:
+            # a falling edge of rst_n resets the synchronizer before the first clock edge
+            await Timer(1, "ns")
+            cocotb.start_soon(Clock(self.dut.clk, CLK_NS, "ns").start(start_high=False))
+            self.clock_started = True
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        self.reset_cycle = self.cycle
+        self.model.reset()
+        self.expected.clear()
+        self.credit_queue.clear()
+        self.cnp_seen.clear()
+        self.pfc_frames.clear()
+        self.in_reset = False
+
+    async def wait_init(self, max_polls=2000):
+        for _ in range(max_polls):
+            if (await self.read(regs.STATUS)) & regs.STATUS_QP_INIT_DONE:
+                return
+            await ClockCycles(self.dut.clk, 16)
+        raise CheckError("STATUS.QP_INIT_DONE never rose")
+
+    async def configure(self, shared_pool=14000, alpha=3, floors=None, queue_regs=None, port_regs=None,
+                        global_regs=None):
+        await self.write(regs.SHARED_POOL, shared_pool)
+        for prio in range(8):
+            await self.write(regs.queue_reg(0, prio, regs.Q_ALPHA), alpha)
+            if floors:
+                await self.write(regs.queue_reg(0, prio, regs.Q_FLOOR), floors[prio])
+        for (prio, offset), value in (queue_regs or {}).items():
+            await self.write(regs.queue_reg(0, prio, offset), value)
+        for offset, value in (port_regs or {}).items():
+            await self.write(regs.port_reg(0, offset), value)
+        for addr, value in (global_regs or {}).items():
+            await self.write(addr, value)
+        await self.write(regs.COMMIT, 1)
+
+    async def enable(self, ports=1):
+        ctrl = self.model.regs[regs.CTRL]
+        await self.write(regs.CTRL, (ctrl & ~0xF) | ports)
+        self.port_up = True
+
+    async def bring_up(self, qpns=(), idle_frame=True, **config):
+        await self.reset()
+        await self.wait_init()
+        await self.configure(**config)
+        for qpn in qpns:
+            await self.qp_install(qpn)
+
+        # Link traffic before the port is enabled, which a disabled port must discard without a count.
+        # Tests of the first frame after reset turn it off.
+        if idle_frame:
+            await self.send(packets.udp_sized(100))
+            await self.mac.wait()
+            await ClockCycles(self.dut.clk, 20)
+        await self.enable()
+
+    # traffic
+    async def send(self, frame, fcs_error=False, port=0, label=None):
+        """Frame without FCS: the model decides, the mac source sends it with its FCS."""
+        wire = packets.with_fcs(frame)
+        return await self.send_wire(wire, fcs_error, port, label)
+
+    async def send_wire(self, wire, fcs_error=False, port=0, label=None):
+        """The model sees the frame when its first beat is accepted; outcome is set then."""
+        if label is None:
+            label, self.next_label = self.next_label, None
+        record = WireFrame(wire, fcs_error, port, label)
+        self.mac_frames.append(record)
+        await self.mac.send(AxiStreamFrame(wire, tuser=int(fcs_error)))
+        return record
+
+    def _model_receive(self, record):
+        now_us = (self.cycle - self.reset_cycle) // 333
+        outcome = self.model.receive(record.port, record.wire, record.fcs_error, now_us=now_us)
+        if outcome.forwarded:
+            key = (outcome.meta.port, outcome.meta.qprio)
+            self.expected.setdefault(key, deque()).append(outcome)
+        record.outcome = outcome
+
+    def pending(self):
+        return sum(len(queue) for queue in self.expected.values())
+
+    async def wait_pending(self, limit):
+        """Waits until at most limit forwarded packets are still on their way to the host."""
+        await self.mac.wait()
+        while self.pending() > limit:
+            await ClockCycles(self.dut.clk, 32)
+
+    async def wait_mac(self):
+        await self.mac.wait()
+
+    async def drain(self, quiet_cycles=20000):
+        """Host reads everything and every credit goes back; stops early when the host sees nothing new."""
+        await self.mac.wait()
+        self.host.pause = False
+        self.host.clear_pause_generator()
+        self.credit_hold = False
+        last_seen = self.received
+        quiet_since = self.cycle
+        while self.pending() or self.credit_queue or not self.host.idle():
+            await ClockCycles(self.dut.clk, 64)
+            if self.received != last_seen:
+                last_seen = self.received
+                quiet_since = self.cycle
+            elif self.cycle - quiet_since > quiet_cycles and not self.credit_queue:
+                self.error(f"drain: {self.pending()} packets still expected after {quiet_cycles} quiet cycles")
+                break
+        await ClockCycles(self.dut.clk, 200)
+
+    async def check_counters(self):
+        for name, addr in self.model.counter_addrs():
+            seen = await self.read64(addr)
+            expected = self.model.counter(addr)
+            if seen != expected:
+                self.error(f"counter {name} at 0x{addr:04x}: read {seen}, model {expected}")
+
+    async def check_idle_state(self, qpns=()):
+        used = await self.read(regs.BUF_USED)
+        charged = await self.read(regs.CHARGED)
+        if used != 0:
+            self.error(f"BUF_USED is {used} after the drain")
+        if charged != 0:
+            self.error(f"CHARGED is {charged} after the drain")
+        await self.check_qps(qpns)
+
+    async def check_qps(self, qpns):
+        for qpn in qpns:
+            seen = await self.qp_read(qpn & 0xFFF)
+            model = self.model.qps[qpn & 0xFFF]
+            for field in ("valid", "tag", "gen", "ovr_en", "ovr_prio", "limit", "occ"):
+                if getattr(seen, field) != getattr(model, field):
+                    self.error(f"QP 0x{qpn:06x} {field}: read {getattr(seen, field)}, model {getattr(model, field)}")
+
+    async def finish(self, qpns=(), expect_pfc=False):
+        """Checks that every test ends with."""
+        await self.drain()
+        await self.check_counters()
+        await self.check_idle_state(qpns)
+        if self.cnp_seen != self.model.cnp_requests:
+            self.error(f"CNP requests {self.cnp_seen[:8]}..., model {self.model.cnp_requests[:8]}... "
+                       f"({len(self.cnp_seen)} against {len(self.model.cnp_requests)})")
+        if not expect_pfc and self.pfc_frames:
+            self.error(f"{len(self.pfc_frames)} PFC frames in a lossy test")
+        for key, queue in self.expected.items():
+            if queue:
+                self.error(f"{len(queue)} packets missing on queue {key}")
+        self.check()
+
+    def host_rate(self):
+        if self.first_host_cycle is None or self.last_host_cycle == self.first_host_cycle:
+            return 0.0, 0.0
+        cycles = self.last_host_cycle - self.first_host_cycle
+        return self.received / cycles, self.host_bytes * 8 / (cycles * CLK_NS)
+
+
+async def watchdog(coro, max_cycles):
+    """Fails the test when coro runs longer than max_cycles clock cycles."""
+    return await with_timeout(coro, max_cycles * CLK_NS, "ns")
+
+
+__all__ = ["KpEnv", "CheckError", "watchdog", "random_pause", "burst_pause", "packets", "regs", "qp_data",
+           "ReadOnly", "FallingEdge"]

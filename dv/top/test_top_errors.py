@@ -1,0 +1,96 @@
+import random
+
+import cocotb
+
+from kpenv import KpEnv, packets, random_pause, regs, watchdog
+
+QPN = 0x00C301
+UNKNOWN = 0x00C302
+OTHER_TAG = 0x01C301
+
+
+def set_ip_length(frame, l3off, delta):
+    data = bytearray(frame)
+    total = int.from_bytes(data[l3off + 2:l3off + 4], "big") + delta
+    data[l3off + 2:l3off + 4] = total.to_bytes(2, "big")
+    data[l3off + 10:l3off + 12] = b"\x00\x00"
+    header = bytes(data[l3off:l3off + 20])
+    checksum = sum((header[i] << 8) | header[i + 1] for i in range(0, 20, 2))
+    while checksum >> 16:
+        checksum = (checksum & 0xFFFF) + (checksum >> 16)
+    data[l3off + 10:l3off + 12] = (~checksum & 0xFFFF).to_bytes(2, "big")
+    return bytes(data)
+
+
+@cocotb.test()
+async def frame_and_packet_errors(dut):
+    """FCS, runt, oversize, bad ICRC, bad IPv4 checksum, length mismatch and unknown QP, between good frames."""
+    env = KpEnv(dut, seed=41)
+    rng = random.Random(41)
+
+    async def body():
+        await env.bring_up(qpns=[QPN])
+        env.mac.set_pause_generator(random_pause(rng, 0.2))
+        env.host.set_pause_generator(random_pause(rng, 0.3))
+        psn = 0
+
+        async def good():
+            nonlocal psn
+            psn += 1
+            await env.send(packets.roce_sized(QPN, rng.randint(60, 1500), psn=psn))
+
+        cases = []
+        for round_index in range(4):
+            length = rng.choice([60, 61, 130, 700, 4000, 9212])
+            tags = rng.choice([(), ((packets.TPID_CTAG, 0, 9),)])
+            cases += [
+                ("fcs_roce", lambda length=length, tags=tags: env.send(packets.roce_sized(QPN, length, psn=1), fcs_error=True)),
+                ("fcs_udp", lambda length=length, tags=tags: env.send(packets.udp_sized(length), fcs_error=True)),
+                ("runt", lambda length=length, tags=tags: env.send_wire(packets.udp_sized(60)[:rng.randint(1, 59)] + b"\x00\x00\x00\x00")),
+                ("runt_fcs", lambda length=length, tags=tags: env.send_wire(bytes(63), fcs_error=True)),
+                ("oversize_roce", lambda length=length, tags=tags: env.send(packets.roce_sized(QPN, 9213 + rng.randint(0, 700), psn=2))),
+                ("oversize_raw", lambda length=length, tags=tags: env.send(packets.raw_l2(9213))),
+                ("bad_icrc", lambda length=length, tags=tags: env.send(packets.roce_sized(QPN, length, psn=3, tags=tags, bad_icrc=True))),
+                ("bad_icrc_v6", lambda length=length, tags=tags: env.send(packets.roce_sized(QPN, max(length, 80), psn=3, ipv=6, bad_icrc=True))),
+                ("bad_ipcsum_roce", lambda length=length, tags=tags: env.send(packets.corrupt_ipv4_checksum(
+                    packets.roce_sized(QPN, length, psn=4, tags=tags), 14 + 4 * len(tags)))),
+                ("bad_ipcsum_udp", lambda length=length, tags=tags: env.send(packets.corrupt_ipv4_checksum(packets.udp_sized(length), 14))),
+                ("length_long_ip", lambda length=length, tags=tags: env.send(set_ip_length(packets.roce_sized(QPN, max(length, 200), psn=5), 14, 2))),
+                ("length_short_ip", lambda length=length, tags=tags: env.send(set_ip_length(packets.udp_sized(max(length, 200)), 14, -3))),
+                ("length_v6", lambda length=length, tags=tags: env.send(packets.roce_sized(QPN, max(length, 200), ipv=6, psn=6) + b"\x00" * 4)),
+                ("unknown_qp", lambda length=length, tags=tags: env.send(packets.roce_sized(UNKNOWN, length, psn=7))),
+                ("unknown_tag", lambda length=length, tags=tags: env.send(packets.roce_sized(OTHER_TAG, length, psn=8))),
+            ]
+        rng.shuffle(cases)
+        records = []
+        for name, case in cases:
+            await good()
+            env.next_label = name
+            records.append((name, await case()))
+        await good()
+        await env.wait_mac()
+        for name, record in records:
+            if record.outcome.forwarded:
+                env.error(f"case {name} is forwarded by the model")
+        await env.finish(qpns=[QPN])
+
+    await watchdog(body(), 1500000)
+
+
+@cocotb.test()
+async def oversize_at_programmed_max_frame(dut):
+    """MAX_FRAME below the default cuts frames at the programmed size."""
+    env = KpEnv(dut, seed=42)
+    rng = random.Random(42)
+
+    async def body():
+        await env.bring_up(qpns=[QPN], port_regs={regs.P_MAX_FRAME: 1518})
+        env.host.set_pause_generator(random_pause(rng, 0.3))
+        for psn in range(60):
+            wire = rng.choice([1514, 1518, 1519, 1522, 2000, 5000, rng.randint(64, 3000)])
+            await env.send(packets.roce_sized(QPN, wire - 4, psn=psn))
+            # an FCS error on a cut frame is left out, the two tables order the checks differently
+            await env.send(packets.udp_sized(wire - 4, seed=psn), fcs_error=wire <= 1518 and rng.random() < 0.2)
+        await env.finish(qpns=[QPN])
+
+    await watchdog(body(), 600000)
