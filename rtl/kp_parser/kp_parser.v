@@ -41,7 +41,7 @@ module kp_parser (
   localparam [16:0] CHARGE_ROUND = 17'd67;
   localparam [KP_LEN_W:0] MAX_ROUND = 63;
   localparam [6:0] L4_BASE = 7'd34;
-  localparam [15:0] IPV6_HDR = 16'd40;
+  localparam [6:0] IPV6_HDR = 7'd40;
 
   localparam [1:0] CS_IDLE = 2'd0;
   localparam [1:0] CS_SECOND = 2'd1;
@@ -285,12 +285,15 @@ module kp_parser (
   // verilator lint_on UNUSEDSIGNAL
   wire [3:0] l4_index = l4_delta[5:2];
 
-  // charge in cells
-  wire [16:0] ip_total = {1'b0, f_iplen} + (f_v6 ? {1'b0, IPV6_HDR} : 17'd0);
-  wire [16:0] ip_end = ip_total + {12'd0, f_l3off};
+  // charge in cells, with the small offsets summed first so that each sum takes one adder
+  wire [6:0] ip_base = {2'b00, f_l3off} + (f_v6 ? IPV6_HDR : 7'd0);
+  wire [7:0] round_base = {1'b0, ip_base} + CHARGE_ROUND[7:0];
+  wire [16:0] ip_end = {1'b0, f_iplen} + {10'd0, ip_base};
   wire [16:0] pad_end = PAD_FLOOR + {13'd0, f_ntags, 2'b00};
   // verilator lint_off UNUSEDSIGNAL
-  wire [16:0] charge_end = ((ip_end > pad_end) ? ip_end : pad_end) + CHARGE_ROUND;
+  wire [16:0] ip_round = {1'b0, f_iplen} + {9'd0, round_base};
+  wire [16:0] pad_round = pad_end + CHARGE_ROUND;
+  wire [16:0] charge_end = (ip_end > pad_end) ? ip_round : pad_round;
   // verilator lint_on UNUSEDSIGNAL
   wire [KP_LEN_W:0] max_round = {1'b0, port_max} + MAX_ROUND;
   wire [KP_PKT_CELLS_W-1:0] ip_cells = (|charge_end[16:14]) ? {KP_PKT_CELLS_W{1'b1}} : charge_end[13:6];
