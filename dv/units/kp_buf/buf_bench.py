@@ -219,6 +219,12 @@ class BufBench:
             Read(cell=cell_index, side=self.rng.getrandbits(RS_W), rl=self.rng.getrandbits(RL_W), data=data)
         )
 
+    def read_any(self):
+        position = self.rng.randrange(len(self.written))
+        self.written.rotate(-position)
+        self.read(self.written.popleft())
+        self.written.rotate(position)
+
     def read_oldest(self, count=None):
         count = len(self.written) if count is None else min(count, len(self.written))
         for _ in range(count):

@@ -266,8 +266,8 @@ async def low_occupancy_sleep(dut):
     await bench.wait_sleep(ALL_BANKS & ~1)
     start = len(bench.sleep_trace)
 
-    # steady arrivals with reads trailing by about 2,500 cells
-    lag = 2500
+    # steady arrivals with reads trailing just under a quarter of the cells
+    lag = 3950
     total = 9000
     sent = 0
     while sent < total or bench.written:
@@ -354,7 +354,10 @@ async def random_traffic(dut, seed, cycles):
         if rng.random() < arrive and len(bench.tx) < 2:
             bench.send(bench.random_cell())
         if bench.written and rng.random() < leave and len(bench.reads) < 3:
-            bench.read_oldest(rng.randint(1, 3))
+            if rng.random() < 0.5:
+                bench.read_any()
+            else:
+                bench.read_oldest(rng.randint(1, 3))
         await bench.step()
     for port in range(bench.num_ports):
         bench.port_rej[port] = 0
