@@ -66,7 +66,8 @@ class CsrBench:
 
     async def start(self):
         dut = self.dut
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
+        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
+        self.clock.start()
         dut.rst_n.value = 0
         for name in EVENT_INPUTS:
             getattr(dut, name).value = 0

@@ -435,26 +435,19 @@ async def q_channel_accept_and_exit(dut):
     for ready in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):
         assert int(getattr(dut, ready).value) == 0, f"{ready} high while stopped"
 
-    # with the clock stopped a register access still raises qactive
-    await ReadOnly()
-    await Timer(1, unit="ns")
-    dut.s_axil_arvalid.value = 1
-    dut.s_axil_araddr.value = 0
-    await Timer(1, unit="ps")
-    assert int(dut.qactive.value) == 1, "qactive does not follow arvalid"
-    dut.s_axil_arvalid.value = 0
-    await Timer(1, unit="ps")
-    assert int(dut.qactive.value) == 0
-    for name in ("s_axil_awvalid", "s_axil_wvalid", "cr_tvalid"):
-        getattr(dut, name).value = 1
-        await Timer(1, unit="ps")
-        assert int(dut.qactive.value) == 1, f"qactive does not follow {name}"
+    # with the clock stopped, a register access or a credit return raises qactive
+    await FallingEdge(dut.clk)
+    bench.clock.stop()
+    await Timer(30, unit="ns")
+    for name, value in (("s_axil_arvalid", 1), ("s_axil_awvalid", 1), ("s_axil_wvalid", 1), ("cr_tvalid", 1),
+                        ("mac_rx_tvalid", 1 << (bench.num_ports - 1))):
+        getattr(dut, name).value = value
+        await Timer(1, unit="ns")
+        assert int(dut.qactive.value) == 1, f"qactive does not follow {name} without a clock"
         getattr(dut, name).value = 0
-        await Timer(1, unit="ps")
-    dut.mac_rx_tvalid.value = 1 << (bench.num_ports - 1)
-    await Timer(1, unit="ps")
-    assert int(dut.qactive.value) == 1
-    dut.mac_rx_tvalid.value = 0
+        await Timer(1, unit="ns")
+        assert int(dut.qactive.value) == 0
+    bench.clock.start(start_high=False)
 
     # a read issued while stopped waits, then completes after the exit
     read = cocotb.start_soon(bench.read(0x000))
