@@ -280,9 +280,10 @@ async def drop_counters(dut):
     # back to back on one counter, alternating pairs, then a random stream at one event a cycle
     await drive([(3 % bench.nq, 1)] * 20)
     await drive([(0, 0), (0, 0), (bench.nq - 1, 3), (0, 0), (bench.nq - 1, 3)] * 6)
+    # the random stream has a stretch of one event every cycle, in which register reads must wait
     stream = []
-    for _ in range(1500):
-        if random.random() < 0.85:
+    for step in range(1500):
+        if random.random() < 0.85 or 600 <= step < 900:
             stream.append((random.randrange(bench.nq), random.randrange(REASONS)))
         else:
             stream.append(None)
