@@ -486,10 +486,14 @@ arrival order. Queues are served by priority.
 * Priorities whose ``STRICT_MASK`` bit is set are served first, highest
   priority first.
 * The other priorities share the rest by deficit round robin with
-  ``DRR_QUANTUM`` bytes per round. A deficit may go negative by at most one
-  packet, so the long-run share of busy priorities follows their quanta.
-* In KP4 the four port queues of one priority are served round robin.
-
+  ``DRR_QUANTUM`` bytes per priority and round. A priority is served while its
+  deficit is positive, and each packet's length is charged when its dequeue
+  completes. Because a priority may be served again before its previous packet
+  is charged, the deficit can go negative by up to two packets. The debt is
+  carried into the next round, so the long-run share of busy priorities follows
+  their quanta. A quantum of 0 never serves its priority.
+* In KP4 the four port queues of one priority share the priority's deficit and
+  are served round robin.
 The order among frames of different queues is otherwise free, and the model
 checks per-queue order and the strict-priority rule only. Each frame is
 delivered whole, without its FCS, with metadata as given under Ports.
