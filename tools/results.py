@@ -134,7 +134,9 @@ def main():
         test, simulator = spec.split(":", 2)[:2]
         cases = [outcome for outcome in run if outcome.name != test]
         passed = sum(outcome.status == "passed" for outcome in cases)
-        print(f"{test} on {simulator}: {passed} of {len(cases)} tests passed")
+        seconds = pathlib.Path(spec.split(":", 2)[2]) / "seconds"
+        took = f" in {seconds.read_text().strip()} s" if seconds.exists() else ""
+        print(f"{test} on {simulator}: {passed} of {len(cases)} tests passed{took}")
 
     listed_failures = {}
     listed_passes = {}

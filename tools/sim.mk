@@ -59,13 +59,14 @@ endif
 
 run.$(1).verilator: $$($(1).MODEL)/obj/Vtop FORCE | $(COCOTB_ENV)
 	@mkdir -p $(BUILD)/$(1)/verilator
-	@cd $(BUILD)/$(1)/verilator && rm -f results.xml sim.log rc
+	@cd $(BUILD)/$(1)/verilator && rm -f results.xml sim.log rc seconds && date +%s > start
 	@. $(COCOTB_ENV) && if [ -x $$< ]; then \
 	  env $$($(1).ENV) COCOTB_TRUST_INERTIAL_WRITES=1 COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1)/verilator/results.xml) \
 	    timeout $(TEST_TIMEOUT) $$< $$(call VERILATOR_RUN_FLAGS,$$($(1).SEED)) > $(BUILD)/$(1)/verilator/sim.log 2>&1 \
 	    && echo 0 > $(BUILD)/$(1)/verilator/rc || echo $$$$? > $(BUILD)/$(1)/verilator/rc; \
 	else echo "model build failed, see $$($(1).MODEL)/build.log" > $(BUILD)/$(1)/verilator/sim.log; echo build > $(BUILD)/$(1)/verilator/rc; fi
-	@echo "run    $(1)  verilator  exit $$$$(cat $(BUILD)/$(1)/verilator/rc)"
+	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(BUILD)/$(1)/verilator/start) )) > $(BUILD)/$(1)/verilator/seconds
+	@echo "run    $(1)  verilator  exit $$$$(cat $(BUILD)/$(1)/verilator/rc)  $$$$(cat $(BUILD)/$(1)/verilator/seconds) s"
 
 $(1).RUNS := $(1):verilator:$(BUILD)/$(1)/verilator
 $(1).RUN_TARGETS := run.$(1).verilator
@@ -75,14 +76,15 @@ ifneq ($$(filter yes,$$($(1).SIGNOFF)),)
 # the first assertion error ends the run so that cocotb fails the test it hit
 run.$(1).poppy: FORCE | $(COCOTB_ENV)
 	@mkdir -p $(BUILD)/$(1)/poppy
-	@cd $(BUILD)/$(1)/poppy && rm -f results.xml sim.log rc
+	@cd $(BUILD)/$(1)/poppy && rm -f results.xml sim.log rc seconds && date +%s > start
 	@. $(COCOTB_ENV) && env $$($(1).ENV) COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1)/poppy/results.xml) \
 	  timeout $(TEST_TIMEOUT) poppy sim $$(call sim_design_args,$(1)) --timescale $(SIM_TIMESCALE) \
 	    -vpi $$$$COCOTB_VPI_ICARUS --seed $$($(1).SEED) --stop-after-errors 1 \
 	    --two-state=random:$$($(1).SEED) --two-state-module $($(1).TOP) \
 	    > $(BUILD)/$(1)/poppy/sim.log 2>&1 \
 	  && echo 0 > $(BUILD)/$(1)/poppy/rc || echo $$$$? > $(BUILD)/$(1)/poppy/rc
-	@echo "run    $(1)  poppy  exit $$$$(cat $(BUILD)/$(1)/poppy/rc)"
+	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(BUILD)/$(1)/poppy/start) )) > $(BUILD)/$(1)/poppy/seconds
+	@echo "run    $(1)  poppy  exit $$$$(cat $(BUILD)/$(1)/poppy/rc)  $$$$(cat $(BUILD)/$(1)/poppy/seconds) s"
 
 $(1).RUNS += $(1):poppy:$(BUILD)/$(1)/poppy
 $(1).RUN_TARGETS += run.$(1).poppy
