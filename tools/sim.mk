@@ -123,6 +123,8 @@ $(COCOTB_ENV): FORCE | sim-tools
 	   echo "export GPI_USERS='$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)'"; } > $@.new
 	@mv $@.new $@
 
-test: $(foreach test,$(ALL_TESTS),$($(test).RUN_TARGETS)) | sim-tools
+# the sign-off runs need no model build, so they are started first
+test: $(filter run.%.poppy,$(foreach test,$(ALL_TESTS),$($(test).RUN_TARGETS))) \
+  $(filter run.%.verilator,$(foreach test,$(ALL_TESTS),$($(test).RUN_TARGETS))) | sim-tools
 	@$(if $(ALL_TESTS),,echo "error: no test is declared in dv/units/*/unit.mk or dv/top/unit.mk" >&2; exit 1)
 	@$(PYTHON) tools/results.py --known $(KNOWN_ISSUES) $(foreach test,$(ALL_TESTS),$($(test).RUNS))
