@@ -5,7 +5,10 @@ SHELL := bash
 .SUFFIXES:
 
 JOBS ?= $(shell nproc)
-MAKEFLAGS += --no-builtin-rules -j$(JOBS) --output-sync=target
+MAKEFLAGS += --no-builtin-rules --output-sync=target
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
 
 BUILD := build
 VENV ?= $(BUILD)/venv
