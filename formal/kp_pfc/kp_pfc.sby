@@ -1,0 +1,40 @@
+# Refresh bound of the PFC generator: one port, REFRESH held at 6 cycles or less.
+# The prove tasks check the assertions of kp_pfc_formal.sv for every trace length
+# (abc pdr). The bmc tasks check them on every trace of 40 solver steps from reset.
+# Every clock cycle takes two solver steps (multiclock for the clock gates), so that
+# depth is 20 cycles, more than three refresh periods. The cover tasks show that
+# refresh frames and storms are reached under the assumptions.
+[tasks]
+prove512 prove w512
+prove128 prove w128
+bmc512 bmc w512
+bmc128 bmc w128
+cover512 cover w512
+cover128 cover w128
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 40
+cover: mode cover
+cover: depth 40
+multiclock on
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+cover: smtbmc boolector
+
+[script]
+w512: read_slang -U SYNTHESIS -I . -G MAC_W=512 kp_clock_gate.v kp_pfc_port.v kp_pfc_tx.v kp_pfc.v kp_pfc_formal.sv --top kp_pfc_formal
+w128: read_slang -U SYNTHESIS -I . -G MAC_W=128 kp_clock_gate.v kp_pfc_port.v kp_pfc_tx.v kp_pfc.v kp_pfc_formal.sv --top kp_pfc_formal
+prep -top kp_pfc_formal
+
+[files]
+kp_pfc_formal.sv
+../../rtl/include/kp_params.vh
+../../rtl/include/kp_stats.vh
+../../rtl/lib/kp_clock_gate.v
+../../rtl/kp_pfc/kp_pfc_port.v
+../../rtl/kp_pfc/kp_pfc_tx.v
+../../rtl/kp_pfc/kp_pfc.v
