@@ -20,6 +20,13 @@ VERILATOR_BUILD_FLAGS := --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop
   --assert --timing --timescale $(SIM_TIMESCALE) -Wno-fatal --x-assign unique --x-initial unique
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
+# WAVES=1 dumps waveforms into the run folder
+ifneq ($(WAVES),)
+VERILATOR_BUILD_FLAGS += --trace-fst --trace-structs
+VERILATOR_WAVES = --trace --trace-file $(1)/waves.fst
+POPPY_WAVES = -vcd $(1)/waves.vcd
+endif
+
 # -O1 compiled the KP1 model in 60 % of the time of the default -Os, and ran it faster.
 # Models share Verilator's runtime objects through ccache where it is installed.
 # One empty model is built first so that the others find the runtime in the cache.
@@ -62,7 +69,7 @@ run.$(1).verilator: $$($(1).MODEL)/obj/Vtop FORCE | $(COCOTB_ENV)
 	@cd $(BUILD)/$(1)/verilator && rm -f results.xml sim.log rc seconds && date +%s > start
 	@. $(COCOTB_ENV) && if [ -x $$< ]; then \
 	  env $$($(1).ENV) COCOTB_TRUST_INERTIAL_WRITES=1 COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1)/verilator/results.xml) \
-	    timeout $(TEST_TIMEOUT) $$< $$(call VERILATOR_RUN_FLAGS,$$($(1).SEED)) > $(BUILD)/$(1)/verilator/sim.log 2>&1 \
+	    timeout $(TEST_TIMEOUT) $$< $$(call VERILATOR_RUN_FLAGS,$$($(1).SEED)) $$(call VERILATOR_WAVES,$(BUILD)/$(1)/verilator) > $(BUILD)/$(1)/verilator/sim.log 2>&1 \
 	    && echo 0 > $(BUILD)/$(1)/verilator/rc || echo $$$$? > $(BUILD)/$(1)/verilator/rc; \
 	else echo "model build failed, see $$($(1).MODEL)/build.log" > $(BUILD)/$(1)/verilator/sim.log; echo build > $(BUILD)/$(1)/verilator/rc; fi
 	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(BUILD)/$(1)/verilator/start) )) > $(BUILD)/$(1)/verilator/seconds
@@ -80,7 +87,7 @@ run.$(1).poppy: FORCE | $(COCOTB_ENV)
 	@. $(COCOTB_ENV) && env $$($(1).ENV) COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1)/poppy/results.xml) \
 	  timeout $(TEST_TIMEOUT) poppy sim $$(call sim_design_args,$(1)) --timescale $(SIM_TIMESCALE) \
 	    -vpi $$$$COCOTB_VPI_ICARUS --seed $$($(1).SEED) --stop-after-errors 1 \
-	    --two-state=random:$$($(1).SEED) --two-state-module $($(1).TOP) \
+	    --two-state=random:$$($(1).SEED) --two-state-module $($(1).TOP) $$(call POPPY_WAVES,$(BUILD)/$(1)/poppy) \
 	    > $(BUILD)/$(1)/poppy/sim.log 2>&1 \
 	  && echo 0 > $(BUILD)/$(1)/poppy/rc || echo $$$$? > $(BUILD)/$(1)/poppy/rc
 	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(BUILD)/$(1)/poppy/start) )) > $(BUILD)/$(1)/poppy/seconds
