@@ -27,3 +27,4 @@ dv/checkers/kp_csr_axil_chk.sv
 dv/checkers/kp_csr_drop_chk.sv
 dv/checkers/kp_csr_regs_chk.sv
 dv/checkers/kp_csr_power_chk.sv
+dv/checkers/kp_buf_fifo_chk.sv

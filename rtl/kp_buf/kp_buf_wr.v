@@ -38,7 +38,6 @@ module kp_buf_wr (
 
   localparam LANE_W = 64;
   localparam CODE_W = 72;
-  localparam FIFO_DEPTH = 16;
   localparam FIFO_COUNT_W = 5;
   localparam [FIFO_COUNT_W-1:0] FIFO_PRESSURE = 5'd8;
   localparam FIFO_W = KP_CELL_W + KP_PORT_W + 2 + KP_CELL_BYTES_W + KP_CERR_W;
@@ -95,10 +94,8 @@ module kp_buf_wr (
 
   wire [FIFO_COUNT_W-1:0] bf_fifo_count;
 
-  // the cell bus has no backpressure, so the fifo's ready and full are left
-  // to the checker
+  // the cell bus has no backpressure, so full is left to the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire bf_fifo_wr_ready;
   wire bf_fifo_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -106,14 +103,12 @@ module kp_buf_wr (
     ig_cell_err, ig_cell_bytes, ig_cell_last, ig_cell_first, ig_cell_port, ig_cell_data
   };
 
-  kp_fifo #(
-      .WIDTH(FIFO_W),
-      .DEPTH(FIFO_DEPTH)
+  kp_buf_fifo #(
+      .WIDTH(FIFO_W)
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
       .wr_valid(ig_cell_valid),
-      .wr_ready(bf_fifo_wr_ready),
       .wr_data(bf_fifo_in_s0),
       .rd_valid(bf_fifo_valid_s0),
       .rd_ready(bf_ws_load),
