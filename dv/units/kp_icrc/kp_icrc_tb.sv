@@ -1,5 +1,3 @@
-// the receive clock enable of each port as the power controller makes it:
-// a cell of the port on the bus, the unit's own busy flag, or another unit
 module kp_icrc_tb #(
     parameter NUM_PORTS = 1
 ) (
@@ -20,6 +18,8 @@ module kp_icrc_tb #(
     output logic [  NUM_PORTS-1:0] cs_rx_clk_en
 );
 
+  // receive clock enables as the power controller forms them: the ingress keeps a port busy
+  // while its cell is on the bus, and other units may add their own demand
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       cs_rx_clk_en[p] = (ig_cell_valid && (ig_cell_port == p)) || ic_busy[p] || clk_en_extra[p];

@@ -1,5 +1,3 @@
-// the receive clock enable of each port as the power controller makes it:
-// tvalid of the port, the unit's own busy flag, or another unit
 module kp_ingress_tb #(
     parameter NUM_PORTS = 1,
     parameter MAC_W = 512
@@ -28,6 +26,7 @@ module kp_ingress_tb #(
     output logic [        NUM_PORTS-1:0] cs_rx_clk_en
 );
 
+  // receive clock enables as the power controller forms them, with other units' demand added
   assign cs_rx_clk_en = mac_rx_tvalid | ig_busy | clk_en_extra;
 
   kp_ingress #(
