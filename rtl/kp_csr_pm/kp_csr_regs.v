@@ -212,7 +212,7 @@ module kp_csr_regs (
       .gate_clk(global_clk)
   );
 
-  reg [NUM_PORTS-1:0] port_en_q;
+  reg [KP_MAX_PORTS-1:0] port_en_q;
   reg sleep_en_q;
   reg [KP_INT_COUNT-1:0] int_enable_q;
   reg [TICK_W-1:0] tick_div_q;
@@ -227,12 +227,12 @@ module kp_csr_regs (
   reg [KP_PRIOS*16-1:0] drr_quantum_q;
   reg [KP_QP_IDX_W-1:0] qp_index_q;
 
-  wire [DATA_W-1:0] ctrl_value = {23'd0, sleep_en_q, {(8 - NUM_PORTS) {1'b0}}, port_en_q};
+  wire [DATA_W-1:0] ctrl_value = {23'd0, sleep_en_q, 4'd0, port_en_q};
   integer k;
 
   always @(posedge global_clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_en_q <= {NUM_PORTS{1'b0}};
+      port_en_q <= {KP_MAX_PORTS{1'b0}};
       sleep_en_q <= 1'b1;
       int_enable_q <= {KP_INT_COUNT{1'b0}};
       tick_div_q <= KP_RST_TICK_DIV[TICK_W-1:0];
@@ -251,7 +251,7 @@ module kp_csr_regs (
     end else if (global_write) begin
       case (wr_word)
         W_CTRL: begin
-          port_en_q  <= (port_en_q & wr_keep[NUM_PORTS-1:0]) | wr_set[NUM_PORTS-1:0];
+          port_en_q  <= (port_en_q & wr_keep[KP_MAX_PORTS-1:0]) | wr_set[KP_MAX_PORTS-1:0];
           sleep_en_q <= (sleep_en_q & wr_keep[8]) | wr_set[8];
         end
         W_INT_ENABLE:
@@ -661,7 +661,7 @@ module kp_csr_regs (
   assign cs_qp_req_idx = qp_req_idx_q;
   assign cs_qp_req_data = qp_data_q;
   assign qp_busy = qp_busy_q;
-  assign cs_port_en = port_en_q;
+  assign cs_port_en = port_en_q[NUM_PORTS-1:0];
   assign cs_shared_pool = shared_pool_q;
   assign cs_qp_ecn_min = qp_ecn_min_q;
   assign cs_qp_ecn_max = qp_ecn_max_q;

@@ -33,7 +33,7 @@ def queue_base(port, prio):
 def register_map(num_ports):
     regs = [
         Reg("ID", 0x000, "RO", 0x4B500000 | num_ports),
-        Reg("CTRL", 0x004, "RW", 0x100, ((1 << num_ports) - 1) | 0x100),
+        Reg("CTRL", 0x004, "RW", 0x100, 0x10F),
         Reg("STATUS", 0x008, "RO", None),
         Reg("INT_STATUS", 0x00C, "W1C", 0),
         Reg("INT_ENABLE", 0x010, "RW", 0, 0x3F),
