@@ -146,7 +146,8 @@ def check(start, data, advance, back8, back1):
         assert state ^ 0xFFFFFFFF == expect, "datapath model disagrees with zlib"
 
 
-def main():
+def render():
+    """Text of the include, after checking the tables against zlib."""
     start, data, advance, back8, back1 = build()
     check(start, data, advance, back8, back1)
     lines = [
@@ -170,9 +171,16 @@ def main():
         "localparam [8*32*32-1:0] KP_ICRC_BACK1 = %s;"
         % hex_literal(pack([pack(rows_of(m, 32), 32) for m in back1], 1024), 8192),
     ]
-    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), INCLUDE)
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+    return "\n".join(lines) + "\n"
+
+
+def include_path():
+    return os.path.join(os.path.dirname(os.path.abspath(__file__)), INCLUDE)
+
+
+def main():
+    with open(include_path(), "w") as handle:
+        handle.write(render())
 
 
 if __name__ == "__main__":

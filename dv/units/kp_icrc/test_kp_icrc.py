@@ -1,6 +1,8 @@
 """ICRC, IPv4 header checksum and length verdicts against zlib and the interface rules."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -8,6 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 import rx_model as m
 
 WATCHDOG = 400_000
+GENERATOR_DIR = Path(__file__).resolve().parents[3] / "rtl" / "kp_icrc"
 
 
 class Verdicts:
@@ -271,3 +274,14 @@ async def short_and_mangled_headers(dut):
     expected = await run_frames(dut, bus, verdicts, num_ports, frames, rng, gap_rate=0.1)
     totals = count_reasons(expected)
     assert len(totals) >= 4, totals
+
+
+@cocotb.test()
+async def constant_table_is_current(dut):
+    """The committed constant table is what its generator writes today."""
+    del dut
+    sys.path.insert(0, str(GENERATOR_DIR))
+    import gen_icrc_table  # noqa: E402
+
+    committed = Path(gen_icrc_table.include_path()).read_text()
+    assert committed == gen_icrc_table.render(), "kp_icrc_table.vh differs from its generator's output"
