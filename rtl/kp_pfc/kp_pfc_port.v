@@ -119,23 +119,27 @@ module kp_pfc_port (
   end
 
   // storm watchdog
+  // the first tick can come right after XOFF is entered, so a queue trips only after
+  // more than WATCHDOG_TIME ticks, which is never short of the set time
+  localparam IDLE_W = KP_TIME_W + 1;
+
   genvar i;
   generate
     for (i = 0; i < KP_PRIOS; i = i + 1) begin : g_watchdog
-      reg [KP_TIME_W-1:0] idle_us_q;
+      reg [IDLE_W-1:0] idle_us_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          idle_us_q <= {KP_TIME_W{1'b0}};
+          idle_us_q <= {IDLE_W{1'b0}};
         end else if (!xoff_q[i] || rel[i]) begin
-          idle_us_q <= {KP_TIME_W{1'b0}};
-        end else if (cs_tick && (idle_us_q != {KP_TIME_W{1'b1}})) begin
+          idle_us_q <= {IDLE_W{1'b0}};
+        end else if (cs_tick && (idle_us_q != {IDLE_W{1'b1}})) begin
           idle_us_q <= idle_us_q + 1'b1;
         end
       end
 
       assign storm_trip[i] = xoff_q[i] && !rel[i] && (cs_wd_time != {KP_TIME_W{1'b0}}) &&
-          (idle_us_q >= cs_wd_time);
+          (idle_us_q > {1'b0, cs_wd_time});
     end
   endgenerate
 

@@ -302,10 +302,10 @@ async def storm_watchdog(dut):
 
     # no read for WATCHDOG_TIME microseconds
     while not bench.storm_cycles:
-        assert bench.cycle - start < 6 * 20, "no storm after the watchdog time"
+        assert bench.cycle - start < 7 * 20, "no storm after the watchdog time"
         await bench.wait(1)
     elapsed = bench.storm_cycles[0] - start
-    assert 3 * 20 <= elapsed <= 5 * 20 + 4, f"storm {elapsed} cycles after the last read"
+    assert 4 * 20 <= elapsed <= 5 * 20 + 4, f"storm {elapsed} cycles after the last read"
     await bench.wait(2)
     drop = (int(dut.pf_drop_mode.value) >> first) & 1
     assert drop and not bench.xoff_now(first)
