@@ -21,6 +21,7 @@ rtl/kp_admit/kp_admit.v
 rtl/kp_ecn/kp_ecn.v
 rtl/kp_ecn/kp_ecn_rewrite.v
 rtl/kp_admission/kp_admission.v
+rtl/kp_buf/kp_buf_fifo.v
 rtl/kp_buf/kp_buf_wr.v
 rtl/kp_buf/kp_buf_rd.v
 rtl/kp_buf/kp_buf_out.v
