@@ -2,6 +2,7 @@ module kp_ingress_port_chk (
     input logic       clk,
     input logic       rst_n,
     input logic       take,
+    input logic       overflow,
     input logic       fill_free,
     input logic       abort_close,
     input logic       abort_pend_q,
@@ -13,8 +14,14 @@ module kp_ingress_port_chk (
     input logic       abort_now
 );
 
-  // the accumulator never overflows: a beat only lands in a free slot
+  // the accumulator never overflows at the rated load, and a beat only lands in a free slot;
+  // an overload test turns the first check off to see the frame end with an abort cell instead
+`ifndef KP_CHK_ALLOW_OVERLOAD
   a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !overflow);
+`endif
+
+  a_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> fill_free);
 
   a_abort_free :
@@ -35,6 +42,7 @@ bind kp_ingress_port kp_ingress_port_chk u_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .take        (take),
+    .overflow    (overflow),
     .fill_free   (fill_free),
     .abort_close (abort_close),
     .abort_pend_q(abort_pend_q),

@@ -136,7 +136,9 @@ module kp_ingress_port (
   wire fill_free = !acc_ready_q[wr_slot_q];
   wire frame_start = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1 && !ig_held_s1 && !abort_pend_q;
   wire frame_cont = ig_valid_s1 && (state_q == ST_RECV) && ig_en_s1;
-  wire take = frame_start || frame_cont;
+  // a beat with no free slot ends its frame with an abort cell, leaving the waiting cells intact
+  wire overflow = (frame_start || frame_cont) && !fill_free;
+  wire take = (frame_start || frame_cont) && fill_free;
   wire abort_now = (state_q == ST_RECV) && !ig_en_s1;
   wire over = take && ((beat_bytes_ext > room_now) || ((beat_bytes_ext == room_now) && !ig_last_s1));
   wire cell_first = frame_start || first_q;
@@ -150,7 +152,7 @@ module kp_ingress_port (
   wire runt = take && ig_last_s1 && cell_first && !over && (fill_next < CELL_MIN);
   wire fcs_err = take && ig_last_s1 && ig_user_s1 && !over && !runt;
   wire abort_close = (abort_now && !first_q && fill_free) || (abort_pend_q && fill_free);
-  wire abort_defer = abort_now && !first_q && !fill_free;
+  wire abort_defer = (abort_now && !first_q && !fill_free) || (frame_cont && !fill_free);
   wire skip_end = ig_valid_s1 && ig_last_s1 && (state_q == ST_SKIP);
   wire idle_skip = ig_valid_s1 && (state_q == ST_IDLE) && !frame_start;
   wire sync_count = (skip_end && skip_sync_q && (skip_seen_en_q || ig_en_s1))
@@ -198,6 +200,11 @@ module kp_ingress_port (
         end else begin
           state_q <= ST_RECV;
         end
+      end else if (overflow) begin
+        fill_q <= {KP_CELL_BYTES_W{1'b0}};
+        first_q <= 1'b0;
+        state_q <= ig_last_s1 ? ST_IDLE : ST_SKIP;
+        skip_sync_q <= 1'b0;
       end else if (abort_now) begin
         fill_q <= {KP_CELL_BYTES_W{1'b0}};
         first_q <= 1'b0;

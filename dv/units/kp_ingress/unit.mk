@@ -11,3 +11,12 @@ ingress_kp4.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ing
 ingress_kp4.MODULE := test_kp_ingress
 ingress_kp4.PARAMS := NUM_PORTS=4 MAC_W=128
 ingress_kp4.SIGNOFF := yes
+
+# four ports over the line rate, with the rated-load overflow check off
+TESTS += ingress_kp4_overload
+ingress_kp4_overload.TOP := kp_ingress_tb
+ingress_kp4_overload.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
+ingress_kp4_overload.MODULE := test_kp_ingress_overload
+ingress_kp4_overload.PARAMS := NUM_PORTS=4 MAC_W=128
+ingress_kp4_overload.DEFINES := KP_CHK_ALLOW_OVERLOAD
+ingress_kp4_overload.SIGNOFF := yes
