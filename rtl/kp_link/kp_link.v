@@ -55,7 +55,6 @@ module kp_link (
   parameter ROWS = 2048;
   parameter PEND_DEPTH = 16;
   parameter DEC_DEPTH = 32;
-  parameter JOB_DEPTH = 8;
 
   // verilator lint_off UNUSEDPARAM
   `include "kp_params.vh"
@@ -72,7 +71,6 @@ module kp_link (
   localparam PD_META_W = KP_HM_META_W - KP_HM_LEN_LSB;
   localparam PD_W = PD_META_W + 2 + KP_L3OFF_W;
   localparam [KP_LEN_W-1:0] FCS_BYTES = 4;
-  localparam PI_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam [31:0] LAST_PORT_32 = NUM_PORTS - 1;
   localparam [KP_PORT_W-1:0] LAST_PORT = LAST_PORT_32[KP_PORT_W-1:0];
 
@@ -147,6 +145,7 @@ module kp_link (
   wire [NUM_PORTS*CC_W-1:0] pt_held_dec;
   wire [NUM_PORTS-1:0] pt_res_ready;
   wire [NUM_PORTS*CELL_W-1:0] pt_res_head;
+  wire [NUM_PORTS*CELL_W-1:0] pt_res_tail;
   wire [NUM_PORTS*CC_W-1:0] pt_res_cells;
   wire [NUM_PORTS*KP_LEN_W-1:0] pt_res_bytes;
   wire [NUM_PORTS-1:0] pt_res_failed;
@@ -185,6 +184,7 @@ module kp_link (
           .pt_held_dec(pt_held_dec[p*CC_W+:CC_W]),
           .pt_res_ready(pt_res_ready[p]),
           .pt_res_head(pt_res_head[p*CELL_W+:CELL_W]),
+          .pt_res_tail(pt_res_tail[p*CELL_W+:CELL_W]),
           .pt_res_cells(pt_res_cells[p*CC_W+:CC_W]),
           .pt_res_bytes(pt_res_bytes[p*KP_LEN_W+:KP_LEN_W]),
           .pt_res_failed(pt_res_failed[p]),
@@ -210,9 +210,21 @@ module kp_link (
   wire [BANK_W-1:0] link_bank = link_prev[CELL_W-1:ROW_W];
 
   // resolution: one packet a cycle, ports in turn
-  wire job_ready;
+  wire splice_ready;
   wire unch_ready;
-  wire [NUM_PORTS-1:0] res_cand = pt_res_ready & {NUM_PORTS{job_ready && unch_ready}};
+  wire [NUM_PORTS-1:0] res_cand;
+
+  // a port waits only for the resources its head packet needs
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_cand
+      wire [DEC_ST_W-1:0] dec = pt_res_dec[p*DEC_ST_W+:DEC_ST_W];
+      wire admit = dec[0];
+      wire commit = admit && pt_res_good[p] && !pt_res_failed[p];
+      wire need_job = !commit && (pt_res_cells[p*CC_W+:CC_W] != {CC_W{1'b0}});
+      wire need_unch = admit && !commit && dec[KP_DEC_QPCHG-KP_DEC_ADMIT];
+      assign res_cand[p] = pt_res_ready[p] && (splice_ready || !need_job) && (unch_ready || !need_unch);
+    end
+  endgenerate
   reg [KP_PORT_W-1:0] rr_q;
   reg res_valid;
   reg [KP_PORT_W-1:0] res_port;
@@ -238,13 +250,35 @@ module kp_link (
     end
   endgenerate
 
-  wire [PI_W-1:0] res_index = res_port[PI_W-1:0];
-  wire [CELL_W-1:0] rs_head = pt_res_head[res_index*CELL_W+:CELL_W];
-  wire [CC_W-1:0] rs_cells = pt_res_cells[res_index*CC_W+:CC_W];
-  wire [KP_LEN_W-1:0] rs_bytes = pt_res_bytes[res_index*KP_LEN_W+:KP_LEN_W];
-  wire rs_failed = pt_res_failed[res_index];
-  wire [DEC_ST_W-1:0] rs_dec = pt_res_dec[res_index*DEC_ST_W+:DEC_ST_W];
-  wire rs_good = pt_res_good[res_index] && !rs_failed;
+  // the selected port's record, picked by its pop strobe
+  reg [CELL_W-1:0] rs_head;
+  reg [CELL_W-1:0] rs_tail;
+  reg [CC_W-1:0] rs_cells;
+  reg [KP_LEN_W-1:0] rs_bytes;
+  reg rs_failed;
+  reg [DEC_ST_W-1:0] rs_dec;
+  reg rs_vd_good;
+  always @(*) begin
+    rs_head = {CELL_W{1'b0}};
+    rs_tail = {CELL_W{1'b0}};
+    rs_cells = {CC_W{1'b0}};
+    rs_bytes = {KP_LEN_W{1'b0}};
+    rs_failed = 1'b0;
+    rs_dec = {DEC_ST_W{1'b0}};
+    rs_vd_good = 1'b0;
+    for (i = 0; i < NUM_PORTS; i = i + 1) begin
+      if (res_pop[i]) begin
+        rs_head = rs_head | pt_res_head[i*CELL_W+:CELL_W];
+        rs_tail = rs_tail | pt_res_tail[i*CELL_W+:CELL_W];
+        rs_cells = rs_cells | pt_res_cells[i*CC_W+:CC_W];
+        rs_bytes = rs_bytes | pt_res_bytes[i*KP_LEN_W+:KP_LEN_W];
+        rs_failed = rs_failed | pt_res_failed[i];
+        rs_dec = rs_dec | pt_res_dec[i*DEC_ST_W+:DEC_ST_W];
+        rs_vd_good = rs_vd_good | pt_res_good[i];
+      end
+    end
+  end
+  wire rs_good = rs_vd_good && !rs_failed;
   wire [KP_PORT_W-1:0] rs_port = res_port;
 
   wire rs_admit = rs_dec[KP_DEC_ADMIT-KP_DEC_ADMIT];
@@ -323,23 +357,35 @@ module kp_link (
   wire [BANKS-1:0] fl_room;
   wire rb_free_valid;
   wire [CELL_W-1:0] rb_free_cell;
-  wire rb_free_held;
+  wire [BANK_W-1:0] rb_tail_bank;
+  wire [BANKS-1:0] rb_splice_en;
+  wire [ROW_W-1:0] rb_splice_row;
+  wire [CELL_W-1:0] rb_splice_data;
   wire rb_busy;
   wire rl_busy;
+  wire [BANKS-1:0] rb_walk_block;
+  wire [BANKS-1:0] lr_full;
   wire [BANK_W-1:0] rb_bank = rb_free_cell[CELL_W-1:ROW_W];
+  wire rb_add = res_valid && !rs_commit && rs_written;
+
+  // a rolled-back chain is joined to the list by one link write in its tail's bank
+  assign splice_ready = !lr_full[rb_tail_bank];
 
   kp_link_roll #(
       .BANKS(BANKS),
       .ROWS(ROWS),
-      .JOB_DEPTH(JOB_DEPTH)
+      .BACKLOG(32)
   ) u_roll (
       .clk(clk),
       .rst_n(rst_n),
-      .rb_job_valid(res_valid && !rs_commit && rs_written),
-      .rb_job_ready(job_ready),
-      .rb_job_head(rs_head),
-      .rb_job_cells(rs_cells),
-      .rb_job_held(!rs_admit),
+      .rb_add_valid(rb_add),
+      .rb_add_head(rs_head),
+      .rb_add_tail(rs_tail),
+      .rb_add_cells(rs_cells),
+      .rb_tail_bank(rb_tail_bank),
+      .rb_splice_en(rb_splice_en),
+      .rb_splice_row(rb_splice_row),
+      .rb_splice_data(rb_splice_data),
       .rb_link_en(rb_link_en),
       .rb_link_row(rb_link_row),
       .rb_link_grant(rb_link_grant),
@@ -347,7 +393,7 @@ module kp_link (
       .rb_free_room(fl_room),
       .rb_free_valid(rb_free_valid),
       .rb_free_cell(rb_free_cell),
-      .rb_free_held(rb_free_held),
+      .rb_walk_block(rb_walk_block),
       .rb_busy(rb_busy)
   );
 
@@ -417,7 +463,6 @@ module kp_link (
   wire [BANKS-1:0] wk_link_en;
   wire [ROW_W-1:0] wk_link_row;
   wire [BANKS*CELL_W-1:0] lr_walk_data;
-  wire [BANKS-1:0] lr_full;
   wire wk_busy;
   reg [BANKS-1:0] wk_sel_q;
   reg [CELL_W-1:0] wk_link_data;
@@ -451,7 +496,7 @@ module kp_link (
       .wk_pkt_desc(wk_pkt_desc),
       .wk_pkt_pop(wk_pkt_pop),
       .wk_link_data(wk_link_data),
-      .wk_link_full(lr_full),
+      .wk_link_full(lr_full | rb_walk_block),
       .wk_link_en(wk_link_en),
       .wk_link_row(wk_link_row),
       .sc_rd_room(sc_rd_room),
@@ -507,6 +552,9 @@ module kp_link (
           .lr_wr_en(link_wr && (link_bank == b)),
           .lr_wr_row(link_prev[ROW_W-1:0]),
           .lr_wr_data(bf_wr_cell),
+          .lr_wr2_en(rb_splice_en[b]),
+          .lr_wr2_row(rb_splice_row),
+          .lr_wr2_data(rb_splice_data),
           .lr_roll_en(rb_link_en[b]),
           .lr_roll_row(rb_link_row),
           .lr_roll_grant(rb_link_grant[b]),
@@ -533,7 +581,8 @@ module kp_link (
 
   wire alloc = bf_wr_valid && bf_wr_write;
   wire [KP_CNT_W-1:0] used_drop = {{(KP_CNT_W - 1) {1'b0}}, bf_rd_fire} + {{(KP_CNT_W - 1) {1'b0}}, rb_free_valid};
-  wire held_free = rb_free_valid && rb_free_held;
+  // an admitted packet that is rolled back holds its cells again until they are freed
+  wire [CC_W-1:0] held_back = (rb_add && rs_admit) ? rs_cells : {CC_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -544,7 +593,8 @@ module kp_link (
       used_q <= used_q + {{(KP_CNT_W - 1) {1'b0}}, alloc} - used_drop;
       held_q <= held_q + {{(KP_CNT_W - 1) {1'b0}}, |pt_held_inc}
               - {{(KP_CNT_W - CC_W) {1'b0}}, held_dec}
-              - {{(KP_CNT_W - 1) {1'b0}}, held_free};
+              + {{(KP_CNT_W - CC_W) {1'b0}}, held_back}
+              - {{(KP_CNT_W - 1) {1'b0}}, rb_free_valid};
       parity_q <= |{fl_parity_err, lr_parity_err, qu_parity_err};
     end
   end

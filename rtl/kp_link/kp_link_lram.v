@@ -9,6 +9,9 @@ module kp_link_lram (
     lr_wr_en,
     lr_wr_row,
     lr_wr_data,
+    lr_wr2_en,
+    lr_wr2_row,
+    lr_wr2_data,
     lr_roll_en,
     lr_roll_row,
     lr_roll_grant,
@@ -27,7 +30,7 @@ module kp_link_lram (
   localparam BI_W = $clog2(BUF_DEPTH);
   localparam RAM_W = CELL_W + 1;
   localparam [31:0] BUF_FULL_32 = BUF_DEPTH;
-  localparam [BC_W-1:0] BUF_FULL = BUF_FULL_32[BC_W-1:0];
+  localparam [BC_W-1:0] BUF_FULL = BUF_FULL_32[BC_W-1:0] - 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -39,6 +42,9 @@ module kp_link_lram (
   input wire lr_wr_en;
   input wire [ROW_W-1:0] lr_wr_row;
   input wire [CELL_W-1:0] lr_wr_data;
+  input wire lr_wr2_en;
+  input wire [ROW_W-1:0] lr_wr2_row;
+  input wire [CELL_W-1:0] lr_wr2_data;
   input wire lr_roll_en;
   input wire [ROW_W-1:0] lr_roll_row;
   output wire lr_roll_grant;
@@ -47,7 +53,7 @@ module kp_link_lram (
   output wire lr_parity_err;
   output wire lr_busy;
 
-  // write buffer, oldest entry first
+  // write buffer, oldest entry first; full leaves room for the two writes of one cycle
   reg [ROW_W-1:0] buf_row_q[0:BUF_DEPTH-1];
   reg [CELL_W-1:0] buf_data_q[0:BUF_DEPTH-1];
   reg [BC_W-1:0] buf_count_q;
@@ -115,7 +121,9 @@ module kp_link_lram (
   // buffer next state
   wire [BC_W-1:0] buf_kept = buf_count_q - {{(BC_W - 1) {1'b0}}, drain};
   wire [BI_W-1:0] buf_slot = buf_kept[BI_W-1:0];
-  wire [BC_W-1:0] buf_next_count = buf_kept + {{(BC_W - 1) {1'b0}}, lr_wr_en};
+  wire [BI_W-1:0] buf_slot2 = buf_slot + {{(BI_W - 1) {1'b0}}, lr_wr_en};
+  wire [BC_W-1:0] buf_next_count = buf_kept + {{(BC_W - 1) {1'b0}}, lr_wr_en}
+                                 + {{(BC_W - 1) {1'b0}}, lr_wr2_en};
 
   always @(posedge clk) begin
     if (drain) begin
@@ -127,6 +135,10 @@ module kp_link_lram (
     if (lr_wr_en) begin
       buf_row_q[buf_slot]  <= lr_wr_row;
       buf_data_q[buf_slot] <= lr_wr_data;
+    end
+    if (lr_wr2_en) begin
+      buf_row_q[buf_slot2]  <= lr_wr2_row;
+      buf_data_q[buf_slot2] <= lr_wr2_data;
     end
     if (lr_walk_en) begin
       walk_fwd_data_q <= walk_hit_data;
@@ -147,7 +159,7 @@ module kp_link_lram (
       parity_err_q <= 1'b0;
     end else begin
       buf_count_q <= lr_sleep ? {BC_W{1'b0}} : buf_next_count;
-      full_q <= !lr_sleep && (buf_next_count == BUF_FULL);
+      full_q <= !lr_sleep && (buf_next_count >= BUF_FULL);
       if (lr_walk_en) begin
         walk_fwd_q <= walk_hit;
       end

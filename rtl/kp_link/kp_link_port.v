@@ -21,6 +21,7 @@ module kp_link_port (
     pt_held_dec,
     pt_res_ready,
     pt_res_head,
+    pt_res_tail,
     pt_res_cells,
     pt_res_bytes,
     pt_res_failed,
@@ -40,7 +41,7 @@ module kp_link_port (
   // verilator lint_on UNUSEDPARAM
 
   localparam DEC_ST_W = KP_DEC_W - KP_DEC_ADMIT;
-  localparam PEND_W = 1 + KP_LEN_W + KP_PKT_CELLS_W + CELL_W;
+  localparam PEND_W = 1 + KP_LEN_W + KP_PKT_CELLS_W + 2 * CELL_W;
   localparam CC_W = KP_PKT_CELLS_W;
 
   input wire clk;
@@ -65,6 +66,7 @@ module kp_link_port (
   output wire [CC_W-1:0] pt_held_dec;
   output wire pt_res_ready;
   output wire [CELL_W-1:0] pt_res_head;
+  output wire [CELL_W-1:0] pt_res_tail;
   output wire [CC_W-1:0] pt_res_cells;
   output wire [KP_LEN_W-1:0] pt_res_bytes;
   output wire pt_res_failed;
@@ -104,6 +106,7 @@ module kp_link_port (
   wire held_inc = written && !(cur_known_q && cur_admit_q);
   wire [CC_W-1:0] held_next = held_base + {{(CC_W - 1) {1'b0}}, held_inc};
   wire [CELL_W-1:0] head_next = (written && !has_prev) ? bf_wr_cell : head_q;
+  wire [CELL_W-1:0] tail_next = written ? bf_wr_cell : tail_q;
   wire active_next = !complete && (starting || active_q);
 
   // fifos; the ready outputs are only observed by the checker
@@ -201,7 +204,7 @@ module kp_link_port (
       .rst_n(rst_n),
       .wr_valid(complete),
       .wr_ready(pend_ready),
-      .wr_data({failed_next, bytes_next, cells_next, head_next}),
+      .wr_data({failed_next, bytes_next, cells_next, tail_next, head_next}),
       .rd_valid(pend_valid),
       .rd_ready(pt_res_pop),
       .rd_data(pend_data),
@@ -310,8 +313,9 @@ module kp_link_port (
   assign pt_held_inc = held_inc;
   assign pt_res_ready = pend_valid && dec_fifo_valid && vd_fifo_valid;
   assign pt_res_head = pend_data[CELL_W-1:0];
-  assign pt_res_cells = pend_data[CELL_W+:CC_W];
-  assign pt_res_bytes = pend_data[CELL_W+CC_W+:KP_LEN_W];
+  assign pt_res_tail = pend_data[CELL_W+:CELL_W];
+  assign pt_res_cells = pend_data[2*CELL_W+:CC_W];
+  assign pt_res_bytes = pend_data[2*CELL_W+CC_W+:KP_LEN_W];
   assign pt_res_failed = pend_data[PEND_W-1];
   assign pt_busy = active_q || pend_valid || dec_fifo_valid || vd_fifo_valid || und_valid || rejq_valid;
 

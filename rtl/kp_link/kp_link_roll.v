@@ -1,11 +1,14 @@
 module kp_link_roll (
     clk,
     rst_n,
-    rb_job_valid,
-    rb_job_ready,
-    rb_job_head,
-    rb_job_cells,
-    rb_job_held,
+    rb_add_valid,
+    rb_add_head,
+    rb_add_tail,
+    rb_add_cells,
+    rb_tail_bank,
+    rb_splice_en,
+    rb_splice_row,
+    rb_splice_data,
     rb_link_en,
     rb_link_row,
     rb_link_grant,
@@ -13,13 +16,13 @@ module kp_link_roll (
     rb_free_room,
     rb_free_valid,
     rb_free_cell,
-    rb_free_held,
+    rb_walk_block,
     rb_busy
 );
 
   parameter BANKS = 8;
   parameter ROWS = 2048;
-  parameter JOB_DEPTH = 8;
+  parameter BACKLOG = 32;
 
   // verilator lint_off UNUSEDPARAM
   `include "kp_params.vh"
@@ -29,16 +32,20 @@ module kp_link_roll (
   localparam ROW_W = $clog2(ROWS);
   localparam CELL_W = BANK_W + ROW_W;
   localparam CC_W = KP_PKT_CELLS_W;
-  localparam JOB_W = CELL_W + CC_W + 1;
-  localparam [CC_W-1:0] ONE_CELL = 1;
+  localparam [KP_CNT_W-1:0] ONE_CELL = 1;
+  localparam [31:0] BACKLOG_32 = BACKLOG;
+  localparam [KP_CNT_W-1:0] BACKLOG_CELLS = BACKLOG_32[KP_CNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
-  input wire rb_job_valid;
-  output wire rb_job_ready;
-  input wire [CELL_W-1:0] rb_job_head;
-  input wire [CC_W-1:0] rb_job_cells;
-  input wire rb_job_held;
+  input wire rb_add_valid;
+  input wire [CELL_W-1:0] rb_add_head;
+  input wire [CELL_W-1:0] rb_add_tail;
+  input wire [CC_W-1:0] rb_add_cells;
+  output wire [BANK_W-1:0] rb_tail_bank;
+  output wire [BANKS-1:0] rb_splice_en;
+  output wire [ROW_W-1:0] rb_splice_row;
+  output wire [CELL_W-1:0] rb_splice_data;
   output wire [BANKS-1:0] rb_link_en;
   output wire [ROW_W-1:0] rb_link_row;
   input wire [BANKS-1:0] rb_link_grant;
@@ -46,42 +53,16 @@ module kp_link_roll (
   input wire [BANKS-1:0] rb_free_room;
   output wire rb_free_valid;
   output wire [CELL_W-1:0] rb_free_cell;
-  output wire rb_free_held;
+  output wire [BANKS-1:0] rb_walk_block;
   output wire rb_busy;
 
-  wire job_valid;
-  wire [JOB_W-1:0] job_data;
-  wire job_pop;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(JOB_DEPTH):0] jobs_count;
-  wire jobs_full;
-  wire jobs_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  kp_fifo #(
-      .WIDTH(JOB_W),
-      .DEPTH(JOB_DEPTH)
-  ) u_jobs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_valid(rb_job_valid),
-      .wr_ready(rb_job_ready),
-      .wr_data({rb_job_held, rb_job_cells, rb_job_head}),
-      .rd_valid(job_valid),
-      .rd_ready(job_pop),
-      .rd_data(job_data),
-      .count(jobs_count),
-      .full(jobs_full),
-      .empty(jobs_empty)
-  );
-
-  reg active_q;
+  // rolled-back chains are joined into one list, freed from its head
+  reg [KP_CNT_W-1:0] count_q;
   reg [CELL_W-1:0] cell_q;
+  reg [CELL_W-1:0] tail_q;
   reg follow_q;
-  reg [CC_W-1:0] rem_q;
-  reg held_q;
   reg [BANKS-1:0] link_sel_q;
+  reg [BANKS-1:0] walk_block_q;
 
   // link result of the bank read in the previous cycle
   reg [CELL_W-1:0] link_out;
@@ -95,56 +76,56 @@ module kp_link_roll (
     end
   end
 
-  // free one cur_cell a cycle, reading its link first unless it is the last
+  // free one cell a cycle, reading its link first unless it is the last
+  wire active = count_q != {KP_CNT_W{1'b0}};
   wire [CELL_W-1:0] cur_cell = follow_q ? link_out : cell_q;
   wire [BANK_W-1:0] bank = cur_cell[CELL_W-1:ROW_W];
-  wire need_link = rem_q != ONE_CELL;
+  wire need_link = count_q != ONE_CELL;
   wire room = rb_free_room[bank];
-  wire free = active_q && room && (!need_link || rb_link_grant[bank]);
-  wire done = free && !need_link;
-  assign job_pop = job_valid && (!active_q || done);
+  wire free = active && room && (!need_link || rb_link_grant[bank]);
+  wire empties = !active || (free && !need_link);
+  wire splice = rb_add_valid && !empties;
+  wire backlog = count_q >= BACKLOG_CELLS;
+  wire [BANK_W-1:0] tail_bank = tail_q[CELL_W-1:ROW_W];
 
   genvar b;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
-      assign rb_link_en[b] = active_q && room && need_link && (bank == b);
+      assign rb_link_en[b]   = active && room && need_link && (bank == b);
+      assign rb_splice_en[b] = splice && (tail_bank == b);
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
+      count_q <= {KP_CNT_W{1'b0}};
       follow_q <= 1'b0;
-      rem_q <= {CC_W{1'b0}};
-      held_q <= 1'b0;
       link_sel_q <= {BANKS{1'b0}};
+      walk_block_q <= {BANKS{1'b0}};
     end else begin
+      count_q <= count_q - {{(KP_CNT_W - 1) {1'b0}}, free}
+               + (rb_add_valid ? {{(KP_CNT_W - CC_W) {1'b0}}, rb_add_cells} : {KP_CNT_W{1'b0}});
+      follow_q <= free && need_link;
       link_sel_q <= rb_link_en & rb_link_grant;
-      if (job_pop) begin
-        active_q <= 1'b1;
-        follow_q <= 1'b0;
-        rem_q <= job_data[CELL_W+:CC_W];
-        held_q <= job_data[JOB_W-1];
-      end else begin
-        if (done) begin
-          active_q <= 1'b0;
-        end
-        follow_q <= free && need_link;
-        if (free) begin
-          rem_q <= rem_q - 1'b1;
-        end
-      end
+      // with a backlog, a link read that lost to the walker wins the next cycle
+      walk_block_q <= backlog ? rb_link_en & ~rb_link_grant : {BANKS{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    cell_q <= job_pop ? job_data[CELL_W-1:0] : cur_cell;
+    cell_q <= (rb_add_valid && empties) ? rb_add_head : cur_cell;
+    if (rb_add_valid) begin
+      tail_q <= rb_add_tail;
+    end
   end
 
+  assign rb_tail_bank = tail_bank;
+  assign rb_splice_row = tail_q[ROW_W-1:0];
+  assign rb_splice_data = rb_add_head;
   assign rb_link_row = cur_cell[ROW_W-1:0];
   assign rb_free_valid = free;
   assign rb_free_cell = cur_cell;
-  assign rb_free_held = held_q;
-  assign rb_busy = active_q || job_valid;
+  assign rb_walk_block = walk_block_q;
+  assign rb_busy = active;
 
 endmodule
