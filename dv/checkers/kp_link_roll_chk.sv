@@ -3,20 +3,17 @@ module kp_link_roll_chk #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic rb_job_valid,
-    input logic rb_job_ready,
-    input logic [7:0] rb_job_cells,
+    input logic rb_add_valid,
+    input logic [7:0] rb_add_cells,
     input logic [BANKS-1:0] rb_link_en,
     input logic [BANKS-1:0] rb_link_grant,
+    input logic [BANKS-1:0] rb_splice_en,
     input logic rb_free_valid,
-    input logic active_q
+    input logic active
 );
 
-  a_job_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_job_valid |-> rb_job_ready);
-
-  a_job_cells :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_job_valid |-> rb_job_cells != '0);
+  a_add_cells :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_add_valid |-> rb_add_cells != '0);
 
   a_one_link_read :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rb_link_en));
@@ -24,8 +21,14 @@ module kp_link_roll_chk #(
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (rb_link_grant & ~rb_link_en) == '0);
 
+  a_one_splice :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rb_splice_en));
+
+  a_splice_on_add :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_splice_en != '0 |-> rb_add_valid && active);
+
   a_free_active :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_free_valid |-> active_q);
+  assert property (@(posedge clk) disable iff (!rst_n) rb_free_valid |-> active);
 
 endmodule
 
@@ -34,11 +37,11 @@ bind kp_link_roll kp_link_roll_chk #(
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .rb_job_valid(rb_job_valid),
-    .rb_job_ready(rb_job_ready),
-    .rb_job_cells(rb_job_cells),
+    .rb_add_valid(rb_add_valid),
+    .rb_add_cells(rb_add_cells),
     .rb_link_en(rb_link_en),
     .rb_link_grant(rb_link_grant),
+    .rb_splice_en(rb_splice_en),
     .rb_free_valid(rb_free_valid),
-    .active_q(active_q)
+    .active(active)
 );
