@@ -415,6 +415,8 @@ class LinkBench:
         if vd is not None:
             vd.vd_cycle = self.cycle
         model.resolve()
+        if int(d.res_valid.value):
+            model.unit_resolved(int(d.res_port.value))
         assert not int(d.lk_int_parity.value), "parity error reported"
 
     def check_counters(self):

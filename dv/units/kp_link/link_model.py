@@ -150,6 +150,7 @@ class LinkModel:
         self.owner = {}
         self.held = 0
         self.ports = [deque() for _ in range(num_ports)]
+        self.awaiting_unit = [deque() for _ in range(num_ports)]
         self.queues = [deque() for _ in range(num_ports * PRIOS)]
         self.rel_expected = [0] * (num_ports * PRIOS)
         self.rel0_seen = [0] * (num_ports * PRIOS)
@@ -186,8 +187,7 @@ class LinkModel:
         if by_rollback:
             assert not pkt.commits, f"rollback freed cell {cell:#x} of a committed packet"
             assert pkt.resolved, "rollback before the packet was resolved"
-            if not pkt.admit:
-                self.held -= 1
+            self.held -= 1
         else:
             assert pkt.commits, f"read freed cell {cell:#x} of a packet that did not commit"
         pkt.freed += 1
@@ -203,6 +203,7 @@ class LinkModel:
                     break
                 pending.popleft()
                 pkt.resolved = True
+                self.awaiting_unit[port].append(pkt)
                 written = len(pkt.cells)
                 if pkt.commits:
                     assert written == pkt.ncells
@@ -215,6 +216,14 @@ class LinkModel:
                         if pkt.qpchg:
                             self.unch_expected.append((pkt.qpn, pkt.gen, pkt.charge))
                     self.rolled += 1
+
+    def unit_resolved(self, port):
+        """The unit resolved the port's next packet: a rolled-back admitted packet holds its
+        cells again until they are freed."""
+        assert self.awaiting_unit[port], f"the unit resolved a packet of port {port} too early"
+        pkt = self.awaiting_unit[port].popleft()
+        if pkt.admit and not pkt.commits:
+            self.held += len(pkt.cells) - pkt.freed
 
     def unch_word(self, item):
         qpn, gen, cells = item

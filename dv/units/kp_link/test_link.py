@@ -58,13 +58,13 @@ async def test_bank_sleep(dut):
 
 @cocotb.test()
 async def test_one_bank(dut):
-    """Only bank 0 is awake, so link writes queue behind the walker and rollback reads."""
+    """Only bank 0 is awake, so link writes, rollback reads and the walker share one ram."""
     bench = LinkBench(dut, Config(packets=300, banks_used=1, max_cells=8, admit_rate=0.9,
                                   good_rate=0.9, deq_rate=1.0, room_rate=1.0, read_delay_rate=0.0,
                                   write_stall_rate=0.0, bus_rate=1.0, seed=SEED + 5))
     await bench.run()
     report(dut, bench)
-    assert bench.cover["rollback_link_forwarded"] > 0, "no rollback link read was forwarded"
+    assert bench.cover["link_write_walker_read_same_bank"] > 0, "the walker never met a link write"
 
 
 @cocotb.test()
