@@ -2,7 +2,7 @@ import random
 
 import cocotb
 
-from kpenv import KpEnv, packets, random_pause, regs, watchdog
+from kpenv import KpEnv, packets, random_pause, watchdog
 
 QPN = 0x00C301
 UNKNOWN = 0x00C302
@@ -37,7 +37,7 @@ async def frame_and_packet_errors(dut):
         async def good():
             nonlocal psn
             psn += 1
-            await env.send(packets.roce_sized(QPN, rng.randint(60, 1500), psn=psn))
+            await env.send(packets.roce_sized(QPN, rng.randint(60, 1500), psn=psn), label=f"good {psn}")
 
         cases = []
         for round_index in range(4):
@@ -75,22 +75,3 @@ async def frame_and_packet_errors(dut):
         await env.finish(qpns=[QPN])
 
     await watchdog(body(), 1500000)
-
-
-@cocotb.test()
-async def oversize_at_programmed_max_frame(dut):
-    """MAX_FRAME below the default cuts frames at the programmed size."""
-    env = KpEnv(dut, seed=42)
-    rng = random.Random(42)
-
-    async def body():
-        await env.bring_up(qpns=[QPN], port_regs={regs.P_MAX_FRAME: 1518})
-        env.host.set_pause_generator(random_pause(rng, 0.3))
-        for psn in range(60):
-            wire = rng.choice([1514, 1518, 1519, 1522, 2000, 5000, rng.randint(64, 3000)])
-            await env.send(packets.roce_sized(QPN, wire - 4, psn=psn))
-            # an FCS error on a cut frame is left out, the two tables order the checks differently
-            await env.send(packets.udp_sized(wire - 4, seed=psn), fcs_error=wire <= 1518 and rng.random() < 0.2)
-        await env.finish(qpns=[QPN])
-
-    await watchdog(body(), 600000)

@@ -1,4 +1,4 @@
-TOP_TESTS := frame_sizes headers backpressure errors padding reset rollback qp_reinstall credit_race \
+TOP_TESTS := frame_sizes headers backpressure errors oversize padding reset rollback qp_reinstall credit_race \
   line_rate fill credit_cells ecn regmap
 
 TESTS += $(addprefix top_,$(TOP_TESTS))

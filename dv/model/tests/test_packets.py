@@ -66,3 +66,11 @@ def test_sizes():
 def test_fcs():
     frame = packets.udp_sized(100)
     assert zlib.crc32(packets.with_fcs(frame)) == 0x2144DF1C
+
+
+def test_with_psn_keeps_icrc_valid():
+    template = packets.roce_sized(0x000A01, 61)
+    for psn in (0, 1, 0xFFFFFF):
+        frame = packets.with_psn(template, 14, psn)
+        hdr = parse_header(frame)
+        assert hdr.psn == psn and icrc_ok(frame, hdr)
