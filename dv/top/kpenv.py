@@ -7,7 +7,7 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
+from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
                            AxiStreamSource)
 
@@ -506,5 +506,4 @@ async def watchdog(coro, max_cycles):
     return await with_timeout(coro, max_cycles * CLK_NS, "ns")
 
 
-__all__ = ["KpEnv", "CheckError", "watchdog", "random_pause", "burst_pause", "packets", "regs", "qp_data",
-           "ReadOnly", "FallingEdge"]
+__all__ = ["KpEnv", "CheckError", "watchdog", "random_pause", "burst_pause", "packets", "regs", "qp_data"]

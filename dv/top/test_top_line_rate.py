@@ -1,5 +1,4 @@
 import cocotb
-from cocotb.triggers import ClockCycles
 
 from kpenv import CLK_NS, KpEnv, packets, regs, watchdog
 

@@ -137,15 +137,6 @@ def udp_sized(frame_len, ipv=4, tags=(), ecn=0, dscp=0, seed=0):
     return udp_ip(payload, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp, pad_to=frame_len)
 
 
-def ipv4_checksum_ok(header):
-    total = 0
-    for i in range(0, len(header), 2):
-        total += (header[i] << 8) | header[i + 1]
-    while total >> 16:
-        total = (total & 0xFFFF) + (total >> 16)
-    return total == 0xFFFF
-
-
 def corrupt_ipv4_checksum(frame, l3off):
     data = bytearray(frame)
     data[l3off + 10] ^= 0x5A
