@@ -69,7 +69,7 @@ run.$(1).verilator: $$($(1).MODEL)/obj/Vtop FORCE | $(COCOTB_ENV)
 	@cd $(BUILD)/$(1)/verilator && rm -f results.xml sim.log rc seconds && date +%s > start
 	@. $(COCOTB_ENV) && if [ -x $$< ]; then \
 	  env $$($(1).ENV) COCOTB_TRUST_INERTIAL_WRITES=1 COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1)/verilator/results.xml) \
-	    timeout $(TEST_TIMEOUT) $$< $$(call VERILATOR_RUN_FLAGS,$$($(1).SEED)) $$(call VERILATOR_WAVES,$(BUILD)/$(1)/verilator) > $(BUILD)/$(1)/verilator/sim.log 2>&1 \
+	    timeout --kill-after=60 $(TEST_TIMEOUT) $$< $$(call VERILATOR_RUN_FLAGS,$$($(1).SEED)) $$(call VERILATOR_WAVES,$(BUILD)/$(1)/verilator) > $(BUILD)/$(1)/verilator/sim.log 2>&1 \
 	    && echo 0 > $(BUILD)/$(1)/verilator/rc || echo $$$$? > $(BUILD)/$(1)/verilator/rc; \
 	else echo "model build failed, see $$($(1).MODEL)/build.log" > $(BUILD)/$(1)/verilator/sim.log; echo build > $(BUILD)/$(1)/verilator/rc; fi
 	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(BUILD)/$(1)/verilator/start) )) > $(BUILD)/$(1)/verilator/seconds
@@ -85,7 +85,7 @@ run.$(1).poppy: FORCE | $(COCOTB_ENV)
 	@mkdir -p $(BUILD)/$(1)/poppy
 	@cd $(BUILD)/$(1)/poppy && rm -f results.xml sim.log rc seconds && date +%s > start
 	@. $(COCOTB_ENV) && env $$($(1).ENV) COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1)/poppy/results.xml) \
-	  timeout $(TEST_TIMEOUT) poppy sim $$(call sim_design_args,$(1)) --timescale $(SIM_TIMESCALE) \
+	  timeout --kill-after=60 $(TEST_TIMEOUT) poppy sim $$(call sim_design_args,$(1)) --timescale $(SIM_TIMESCALE) \
 	    -vpi $$$$COCOTB_VPI_ICARUS --seed $$($(1).SEED) --stop-after-errors 1 \
 	    --two-state=random:$$($(1).SEED) --two-state-module $($(1).TOP) $$(call POPPY_WAVES,$(BUILD)/$(1)/poppy) \
 	    > $(BUILD)/$(1)/poppy/sim.log 2>&1 \
