@@ -134,6 +134,30 @@ async def judgement_edges(dut):
 
 
 @cocotb.test()
+async def product_equal_to_draw(dut):
+    """A product equal to the draw does not mark, one above it does."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    draws = lfsr_draws(0, 8)
+    ecn_min = [CNT_MAX] * nq
+    ecn_max = [CNT_MAX] * nq
+    slope = [0] * nq
+    ecn_min[6], slope[6] = 1, draws[1]
+    ecn_min[5], slope[5] = 1, draws[3] + 1
+    bench = await case.bench(SEED + 4, shared_pool=CNT_MAX, alpha=[7] * nq, ecn_min=ecn_min,
+                             ecn_max=ecn_max, ecn_slope=slope)
+    marks = []
+    for prio, cells in ((6, 2), (6, 1), (5, 2), (5, 1)):
+        bench.send_header(bench.header(prio=prio, ecn=ECT1, cells=cells))
+        await bench.drain()
+        marks.append(bench.dut_decisions[-1]['mark'])
+    # depth 0 is below min; depth 2 gives (2 - 1) * slope, equal to the draw, then one above
+    if marks != [0, 0, 0, 1]:
+        raise CheckError(f'marks {marks}, expected [0, 0, 0, 1]')
+
+
+@cocotb.test()
 async def cnp_interval_and_fifo(dut):
     """CNP at the exact interval, FIFO full drops and leaves the entry unchanged."""
     case = Case(dut)
