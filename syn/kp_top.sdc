@@ -1,0 +1,39 @@
+# times in ps, the unit of the ASAP7 libraries
+
+set clock_period 3000
+
+# port budget
+# Every port is synchronous to clk. The MAC, host and register neighbours are
+# taken to use a fifth of the cycle outside the block (600 ps), leaving 2.4 ns
+# for logic between a port and the first or last register inside. The minimum
+# of 50 ps is a clock-to-output of the neighbour's flip-flop at the fast corner,
+# which layout must hold against.
+set port_delay_max 600
+set port_delay_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# reset
+# At the top, rst_n only clears the reset synchronizer, whose two flip-flops
+# retime its release to clk, so no path from the port is timed. A unit that is
+# built alone takes its reset from that synchronizer, a register, so there
+# rst_n is timed like any other input.
+set reset_sync [get_cells -quiet u_reset_sync*]
+if {[llength $reset_sync] > 0} {
+  set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+  set_false_path -from [get_ports rst_n]
+} else {
+  set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+}
+
+set_input_delay -max $port_delay_max -clock clk $data_inputs
+set_input_delay -min $port_delay_min -clock clk $data_inputs
+set_output_delay -max $port_delay_max -clock clk [all_outputs]
+set_output_delay -min $port_delay_min -clock clk [all_outputs]
+
+
+# design rules
+# The library limits slew to 320 ps on every pin. Stating it on the design
+# makes synthesis buffer wide nets itself, so that its timing reports are not
+# dominated by nets that only layout would repair.
+set_max_transition 320 [current_design]
