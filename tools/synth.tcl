@@ -1,4 +1,3 @@
-# synthesis of one build or unit and its timing reports
 # words: top=T list=F.f sdc=S out=DIR lib=L.. lef=L.. param=NAME=VALUE.. threads=N
 
 set top ""
@@ -67,6 +66,29 @@ report_cell_usage -flat > $out/cells.txt
 report_memories > $out/memories.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 10 > $out/worst_paths.txt
-report_checks -path_count 100000 -format end > $out/endpoints.txt
+report_checks -path_count 100000000 -format end > $out/endpoints.txt
+report_checks -no_wires -path_count 1 -format end > $out/worst_no_wires.txt
+
+# ten worst paths of each unit, by the instance of the endpoint
+set unit_pins [dict create]
+set channel [open $out/endpoints.txt r]
+while {[gets $channel line] >= 0} {
+  if {![regexp {^Endpoint (\S+), slack} $line -> pin]} { continue }
+  if {[string first . $pin] >= 0} {
+    set unit [lindex [split $pin .] 0]
+  } elseif {[string first / $pin] >= 0} {
+    set unit top
+  } else {
+    set unit ports
+  }
+  if {![dict exists $unit_pins $unit]} { dict set unit_pins $unit {} }
+  if {[llength [dict get $unit_pins $unit]] < 10} { dict lappend unit_pins $unit $pin }
+}
+close $channel
+file delete -force $out/units
+file mkdir $out/units
+dict for {unit pins} $unit_pins {
+  report_checks -to $pins -path_count 10 > $out/units/$unit.txt
+}
 report_check_types > $out/design_rules.txt
 write_netlist $out/netlist.v
