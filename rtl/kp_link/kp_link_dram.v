@@ -99,7 +99,15 @@ module kp_link_dram (
   wire [BI_W-1:0] buf_slot = buf_kept[BI_W-1:0];
   wire [BC_W-1:0] buf_next_count = buf_kept + {{(BC_W - 1) {1'b0}}, enqueue};
 
-  always @(posedge clk) begin
+  wire buf_clk;
+  kp_clock_gate u_buf_gate (
+      .clk(clk),
+      .gate_en(drain || enqueue),
+      .test_en(1'b0),
+      .gate_clk(buf_clk)
+  );
+
+  always @(posedge buf_clk) begin
     if (drain) begin
       for (i = 0; i < BUF_DEPTH - 1; i = i + 1) begin
         buf_row_q[i]  <= buf_row_q[i+1];
@@ -110,9 +118,18 @@ module kp_link_dram (
       buf_row_q[buf_slot]  <= dr_wr_row;
       buf_data_q[buf_slot] <= dr_wr_data;
     end
-    if (dr_rd_en) begin
-      fwd_data_q <= hit_data;
-    end
+  end
+
+  wire fwd_clk;
+  kp_clock_gate u_fwd_gate (
+      .clk(clk),
+      .gate_en(dr_rd_en),
+      .test_en(1'b0),
+      .gate_clk(fwd_clk)
+  );
+
+  always @(posedge fwd_clk) begin
+    fwd_data_q <= hit_data;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -125,7 +125,15 @@ module kp_link_lram (
   wire [BC_W-1:0] buf_next_count = buf_kept + {{(BC_W - 1) {1'b0}}, lr_wr_en}
                                  + {{(BC_W - 1) {1'b0}}, lr_wr2_en};
 
-  always @(posedge clk) begin
+  wire buf_clk;
+  kp_clock_gate u_buf_gate (
+      .clk(clk),
+      .gate_en(drain || lr_wr_en || lr_wr2_en),
+      .test_en(1'b0),
+      .gate_clk(buf_clk)
+  );
+
+  always @(posedge buf_clk) begin
     if (drain) begin
       for (i = 0; i < BUF_DEPTH - 1; i = i + 1) begin
         buf_row_q[i]  <= buf_row_q[i+1];
@@ -140,6 +148,9 @@ module kp_link_lram (
       buf_row_q[buf_slot2]  <= lr_wr2_row;
       buf_data_q[buf_slot2] <= lr_wr2_data;
     end
+  end
+
+  always @(posedge clk) begin
     if (lr_walk_en) begin
       walk_fwd_data_q <= walk_hit_data;
     end

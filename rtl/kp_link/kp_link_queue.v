@@ -236,14 +236,21 @@ module kp_link_queue (
     end
   end
 
-  always @(posedge clk) begin
-    if (deq_fire) begin
-      deq1_single_q <= deq_single;
-      deq1_qid_q <= sc_deq_qid;
-      deq1_head_q <= deq_head;
-      deq1_desc_q <= tail_desc_all[deq_index*PD_W+:PD_W];
-      deq1_bank_q <= deq_bank;
-    end
+  // dequeued packet, one cycle on
+  wire deq1_clk;
+  kp_clock_gate u_deq1_gate (
+      .clk(clk),
+      .gate_en(deq_fire),
+      .test_en(1'b0),
+      .gate_clk(deq1_clk)
+  );
+
+  always @(posedge deq1_clk) begin
+    deq1_single_q <= deq_single;
+    deq1_qid_q <= sc_deq_qid;
+    deq1_head_q <= deq_head;
+    deq1_desc_q <= tail_desc_all[deq_index*PD_W+:PD_W];
+    deq1_bank_q <= deq_bank;
   end
 
   assign lk_deq_ready = ready_q;
