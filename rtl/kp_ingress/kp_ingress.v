@@ -57,8 +57,8 @@ module kp_ingress (
   output wire [NUM_PORTS-1:0] ig_busy;
   output reg [NUM_PORTS*KP_IG_EV_W-1:0] ig_ev;
 
-  // ready falls only in reset and while the receive path is held
-  wire rx_ready = rst_n && !cs_rx_hold;
+  // the hold covers reset, because the qp init-done flag resets low
+  wire rx_ready = !cs_rx_hold;
   assign mac_rx_tready = {NUM_PORTS{rx_ready}};
 
   // a beat offered without a break since reset belongs to a frame that started before it,

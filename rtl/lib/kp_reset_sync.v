@@ -6,16 +6,28 @@ module kp_reset_sync #(
     output wire rst_n_out
 );
 
-  reg [STAGES-1:0] sync_q;
+  // one register per stage, so the last stage alone is the released reset net
+  wire [STAGES:0] chain;
 
-  always @(posedge clk or negedge rst_n_in) begin
-    if (!rst_n_in) begin
-      sync_q <= {STAGES{1'b0}};
-    end else begin
-      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+  assign chain[0] = 1'b1;
+
+  genvar i;
+  generate
+    for (i = 0; i < STAGES; i = i + 1) begin : g_stage
+      reg sync_q;
+
+      always @(posedge clk or negedge rst_n_in) begin
+        if (!rst_n_in) begin
+          sync_q <= 1'b0;
+        end else begin
+          sync_q <= chain[i];
+        end
+      end
+
+      assign chain[i+1] = sync_q;
     end
-  end
+  endgenerate
 
-  assign rst_n_out = sync_q[STAGES-1];
+  assign rst_n_out = chain[STAGES];
 
 endmodule
