@@ -24,6 +24,10 @@ SYNTH_LEF = \
   $(SYNTH_LEF_DIR)/fakeram7_2048x39.lef \
   $(SYNTH_LEF_DIR)/fakeregfile_128x64.lef
 
+# The platform's own list bars ICG*, which the clock-gate wrapper instantiates,
+# so the rest of that list is given here without it.
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
 # runs: the two builds whole, and the admission pipeline alone in each
 SYNTH_RUNS := $(BUILDS) admission_kp1 admission_kp4
 admission_kp1.TOP := kp_admission
@@ -53,6 +57,7 @@ synth-$(1): | synth-tools
 	gatesyn tools/synth.tcl top=$($(1).TOP) list=$($(1).FILES) sdc=$(SYNTH_SDC) out=$(SYNTH_DIR)/$(1) \
 	  threads=$(SYNTH_THREADS) $(addprefix param=,$($(1).PARAMS)) \
 	  $(addprefix lib=,$(SYNTH_LIBERTY)) $(addprefix lef=,$(SYNTH_LEF)) \
+	  $(foreach pattern,$(SYNTH_DONT_USE),'dont_use=$(pattern)') \
 	  > $(SYNTH_DIR)/$(1)/log.txt 2>&1 || status=1; \
 	if [ $$$$status != 0 ] || grep -q -E '^ERROR|\[SDC-[0-9]+\]' $(SYNTH_DIR)/$(1)/log.txt \
 	  || [ ! -s $(SYNTH_DIR)/$(1)/netlist.v ]; then \

@@ -1,4 +1,4 @@
-# words: top=T list=F.f sdc=S out=DIR lib=L.. lef=L.. param=NAME=VALUE.. threads=N
+# words: top=T list=F.f sdc=S out=DIR lib=L.. lef=L.. dont_use=PATTERN.. param=NAME=VALUE.. threads=N
 
 set top ""
 set file_list ""
@@ -7,9 +7,10 @@ set out ""
 set threads 1
 set libs {}
 set lefs {}
+set dont_use {}
 set params {}
 foreach word $argv {
-  if {![regexp {^([a-z]+)=(.*)$} $word -> key value]} {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: a word is not name=value: $word"
   }
   switch -- $key {
@@ -20,6 +21,7 @@ foreach word $argv {
     threads { set threads $value }
     lib { lappend libs $value }
     lef { lappend lefs $value }
+    dont_use { lappend dont_use $value }
     param { lappend params $value }
     default { error "synth.tcl: unknown word $key" }
   }
@@ -50,6 +52,7 @@ foreach param $params { lappend parameter_words -parameter $param }
 set_thread_count $threads
 foreach lib $libs { read_liberty $lib }
 foreach lef $lefs { read_lef $lef }
+if {[llength $dont_use] > 0} { set_dont_use $dont_use }
 
 # Signals that fan out to four or more register and macro pins get their
 # buffer trees here rather than in layout, so that the path reports time them.
@@ -67,7 +70,7 @@ report_memories > $out/memories.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 10 > $out/worst_paths.txt
 report_checks -path_count 100000000 -format end > $out/endpoints.txt
-report_checks -no_wires -path_count 1 -format end > $out/worst_no_wires.txt
+report_checks -no_wires -path_count 100000000 -format end > $out/endpoints_no_wires.txt
 
 # ten worst paths of each unit, by the instance of the endpoint
 set unit_pins [dict create]

@@ -56,11 +56,13 @@ def read_estimate(path):
 
 
 def read_no_wires(path):
+    """Worst slack with pin loads alone, past the asynchronous set and clear
+    pins, whose reset tree is left to layout and counts here unbuffered."""
     for line in path.read_text().splitlines():
         match = ENDPOINT.match(line)
-        if match:
+        if match and not re.search(r"/(SETN|RESETN)$", match.group(1)):
             return float(match.group(2))
-    raise ReportError(f"{path}: no endpoint")
+    raise ReportError(f"{path}: no data endpoint")
 
 
 def unit_of(pin):
@@ -198,7 +200,7 @@ def summarize(run, latches, lines):
     results = read_results(run / "results.txt")
     estimate = read_estimate(run / "log.txt")
     units, worst = read_endpoints(run / "endpoints.txt")
-    no_wires = read_no_wires(run / "worst_no_wires.txt")
+    no_wires = read_no_wires(run / "endpoints_no_wires.txt")
     unit_dir = run / "units"
     if not unit_dir.is_dir():
         raise ReportError(f"{unit_dir}: missing")
@@ -212,7 +214,7 @@ def summarize(run, latches, lines):
         f"netlist setup slack (ideal clock, fan-out wires, before repair): worst {float(results['worst slack']):.0f} ps, "
         f"total {float(results['total negative slack']):.0f} ps"
     )
-    lines.append(f"netlist worst setup slack with pin loads alone: {no_wires:.0f} ps")
+    lines.append(f"netlist worst setup slack with pin loads alone, reset recovery aside: {no_wires:.0f} ps")
     lines.append(f"layout estimate of the worst setup slack: {estimate:.0f} ps")
     gates = ", ".join(f"{cell} {count}" for cell, count in sorted(found.items())) or "none"
     lines.append(f"latch and clock-gate cells: {gates}; outside the clock-gate wrapper: {len(stray)}")
