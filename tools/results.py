@@ -6,6 +6,7 @@ results.xml, its simulator log (sim.log) and its exit status (rc).
 
 import argparse
 import pathlib
+import re
 import sys
 import xml.etree.ElementTree as ElementTree
 
@@ -53,6 +54,14 @@ def ended_early(log, ended):
     return "the simulation ended early"
 
 
+def first_error(path):
+    if path.exists():
+        for line in path.read_text(errors="replace").splitlines():
+            if re.search(r"\berror\b", line, re.IGNORECASE):
+                return line.strip()
+    return ""
+
+
 def read_run(spec):
     try:
         test, simulator, folder = spec.split(":", 2)
@@ -71,13 +80,16 @@ def read_run(spec):
         return run_failure("the run recorded no exit status")
     rc = rc_file.read_text().strip()
     if rc == "build":
-        return run_failure(first_line(log.read_text()) if log.exists() else "the model did not build")
+        model_log = pathlib.Path(first_line(log.read_text()).rsplit(" ", 1)[-1]) if log.exists() else None
+        detail = first_error(model_log) if model_log else ""
+        return run_failure(f"the model did not build: {detail or f'see {model_log}'}")
     if rc == "124":
         return run_failure("the run timed out")
 
     results = folder / "results.xml"
     if not results.exists():
-        return run_failure(f"no results.xml (exit status {rc})")
+        detail = first_error(log)
+        return run_failure(f"no results.xml (exit status {rc}){': ' + detail if detail else ''}")
     try:
         root = ElementTree.parse(results).getroot()
     except ElementTree.ParseError as error:
