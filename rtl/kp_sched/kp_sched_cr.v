@@ -26,12 +26,25 @@ module kp_sched_cr (
 
   wire sc_cr_skid_ready;
 
+  // ready after the first clock out of reset
+  // the skid buffer shows ready while it is held in reset, so a return offered
+  // then would be lost
+  reg sc_cr_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_cr_live_q <= 1'b0;
+    end else begin
+      sc_cr_live_q <= 1'b1;
+    end
+  end
+
   kp_skid #(
     .WIDTH(KP_CR_W)
   ) u_skid (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(cr_tvalid && !cs_qstopped),
+    .in_valid(cr_tvalid && sc_cr_live_q && !cs_qstopped),
     .in_ready(sc_cr_skid_ready),
     .in_data(cr_tdata),
     .out_valid(sc_cr_valid),
@@ -39,6 +52,6 @@ module kp_sched_cr (
     .out_data(sc_cr_data)
   );
 
-  assign cr_tready = sc_cr_skid_ready && !cs_qstopped;
+  assign cr_tready = sc_cr_live_q && sc_cr_skid_ready && !cs_qstopped;
 
 endmodule

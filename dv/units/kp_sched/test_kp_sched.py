@@ -315,3 +315,35 @@ async def drr_rate_unequal_quanta(dut):
     assert 7 < ratio < 9, f"service ratio {ratio:.2f}, expected 8"
     await bench.drain()
     bench.finish()
+
+
+@cocotb.test()
+async def credit_ready_after_reset(dut):
+    """cr_tready stays low in reset and in the first cycle after it, and no return is lost there."""
+    bench = SchedBench(dut, Config(check_model=False))
+    await bench.start()
+    dut.qc_cr_ready.value = 0
+    dut.cr_tdata.value = 0x123456789ABC
+    dut.cr_tvalid.value = 1
+    dut.rst_n.value = 0
+    for cycle in range(3):
+        await FallingEdge(dut.clk)
+        assert not int(dut.cr_tready.value), f"cr_tready high in reset cycle {cycle}"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    assert not int(dut.cr_tready.value), "cr_tready high in the first cycle after reset"
+    taken = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if int(dut.cr_tready.value):
+            taken += 1
+            break
+    assert taken, "cr_tready never rose after reset"
+    await RisingEdge(dut.clk)
+    dut.cr_tvalid.value = 0
+    dut.qc_cr_ready.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.sc_cr_valid.value), "the return taken after reset did not reach the QP context"
+    assert int(dut.sc_cr_data.value) == 0x123456789ABC
