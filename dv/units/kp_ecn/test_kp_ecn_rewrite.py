@@ -166,3 +166,31 @@ async def ipv6_and_passthrough(dut):
             want[l3off + 1] |= 0x30
         if out != want:
             raise AssertionError(f'case {k}: IPv6 rewrite differs')
+
+
+def rfc1624_eqn3(csum, old_word, new_word):
+    """HC' = ~(~HC + ~m + m') in ones' complement, without normalising the result."""
+    return (~ones_sum([(~csum) & 0xFFFF, (~old_word) & 0xFFFF, new_word])) & 0xFFFF
+
+
+@cocotb.test()
+async def ipv4_checksum_equation(dut):
+    """The rewritten checksum equals the incremental equation word for word, at the ends of its range too."""
+    rng = random.Random(SEED + 3)
+    values = list(range(8)) + list(range(0xFFF8, 0x10000)) + [rng.randrange(0x10000) for _ in range(1500)]
+    for k, csum in enumerate(values):
+        for ecn in (ECT0, ECT1):
+            l3off = rng.choice([14, 18, 22])
+            header = bytearray(rng.randrange(256) for _ in range(20))
+            header[0] = 0x45
+            header[1] = (rng.randrange(64) << 2) | ecn
+            header[10], header[11] = csum >> 8, csum & 0xFF
+            cell = cell_with(rng, l3off, header)
+            out = await apply(dut, cell, 1, l3off, 1)
+            old_word = (header[0] << 8) | header[1]
+            want = rfc1624_eqn3(csum, old_word, old_word | 3)
+            got = (out[l3off + 10] << 8) | out[l3off + 11]
+            if got != want:
+                raise AssertionError(f'case {k}: checksum {csum:#06x} ECN {ecn}: got {got:#06x}, equation {want:#06x}')
+            if out[l3off + 1] != header[1] | 3:
+                raise AssertionError(f'case {k}: TOS not rewritten to CE')
