@@ -63,7 +63,7 @@ module kp_link_walk (
   reg [KP_QID_W-1:0] qid_q;
   reg [PD_W-1:0] desc_q;
 
-  // the next cur_cell comes straight from the link ram after a taken read
+  // the next cell comes straight from the link ram after a taken read
   wire [CELL_W-1:0] cur_cell = follow_q ? wk_link_data : cell_q;
   wire [BANK_W-1:0] bank = cur_cell[CELL_W-1:ROW_W];
   wire last = rem_q <= CELL_BYTES;
