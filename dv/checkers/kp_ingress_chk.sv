@@ -18,9 +18,9 @@ module kp_ingress_chk #(
   localparam int CELL_BYTES = 64;
   localparam int ERR_ABORT = 2;
 
-  // ready falls only in reset and while held
+  // ready falls only while held, and the hold covers reset
   a_tready :
-  assert property (@(posedge clk) mac_rx_tready == {NUM_PORTS{rst_n && !cs_rx_hold}});
+  assert property (@(posedge clk) mac_rx_tready == {NUM_PORTS{!cs_rx_hold}});
 
   // cell shape
   a_port_range :

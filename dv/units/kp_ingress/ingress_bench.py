@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 CLOCK_PERIOD_PS = 3000
 CELL_BYTES = 64
@@ -159,16 +159,22 @@ class IngressBench:
 
     async def start(self, port_en=0, reset_cycles=3):
         dut = self.dut
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
         dut.rst_n.value = 0
         self.port_en = port_en
+        # the receive hold covers reset, as the QP clear flag does in the block, and it
+        # settles before the first clock edge
+        self.hold = 1
         self.apply()
         self.drive()
         dut.clk_en_extra.value = 0
+        await Timer(1, unit="ns")
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
         cocotb.start_soon(self.run())
         for _ in range(reset_cycles):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
+        self.hold = 0
+        self.apply()
         self.in_reset = False
 
     def apply(self):
