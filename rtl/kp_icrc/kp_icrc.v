@@ -161,10 +161,17 @@ module kp_icrc (
     end
   end
 
-  always @(posedge clk) begin
-    if (ig_cell_valid) begin
-      ic_data_s1 <= ig_cell_data;
-    end
+  wire ic_data_clk;
+
+  kp_clock_gate u_data_gate (
+      .clk(clk),
+      .gate_en(ig_cell_valid),
+      .test_en(1'b0),
+      .gate_clk(ic_data_clk)
+  );
+
+  always @(posedge ic_data_clk) begin
+    ic_data_s1 <= ig_cell_data;
   end
 
   // stage 1: frame geometry of this cell
@@ -331,10 +338,17 @@ module kp_icrc (
     end
   end
 
-  always @(posedge clk) begin
-    if (ic_valid_s1) begin
-      ic_crc_data_s2 <= crc_data;
-    end
+  wire ic_crc_clk;
+
+  kp_clock_gate u_crc_gate (
+      .clk(clk),
+      .gate_en(ic_valid_s1),
+      .test_en(1'b0),
+      .gate_clk(ic_crc_clk)
+  );
+
+  always @(posedge ic_crc_clk) begin
+    ic_crc_data_s2 <= crc_data;
   end
 
   kp_icrc_crc #(

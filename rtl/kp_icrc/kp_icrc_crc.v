@@ -85,10 +85,17 @@ module kp_icrc_crc (
     end
   end
 
-  always @(posedge clk) begin
-    if (crc_valid) begin
-      ic_partial_s3 <= partial;
-    end
+  wire partial_clk;
+
+  kp_clock_gate u_partial_gate (
+      .clk(clk),
+      .gate_en(crc_valid),
+      .test_en(1'b0),
+      .gate_clk(partial_clk)
+  );
+
+  always @(posedge partial_clk) begin
+    ic_partial_s3 <= partial;
   end
 
   // stage 4: per-port register update, the single-cycle loop

@@ -214,10 +214,18 @@ module kp_ingress (
     end
   end
 
-  always @(posedge clk) begin
-    if (grant_any) begin
-      ig_cell_data <= pick_data;
-    end
+  // cell data, clocked only when a cell is granted
+  wire cell_clk;
+
+  kp_clock_gate u_cell_gate (
+      .clk(clk),
+      .gate_en(grant_any),
+      .test_en(1'b0),
+      .gate_clk(cell_clk)
+  );
+
+  always @(posedge cell_clk) begin
+    ig_cell_data <= pick_data;
   end
 
 endmodule

@@ -105,10 +105,17 @@ module kp_ingress_port (
     end
   end
 
-  always @(posedge clk) begin
-    if (beat_valid) begin
-      ig_data_s1 <= beat_data;
-    end
+  wire beat_clk;
+
+  kp_clock_gate u_beat_gate (
+      .clk(clk),
+      .gate_en(beat_valid),
+      .test_en(1'b0),
+      .gate_clk(beat_clk)
+  );
+
+  always @(posedge beat_clk) begin
+    ig_data_s1 <= beat_data;
   end
 
   // frame state
@@ -121,7 +128,6 @@ module kp_ingress_port (
   reg abort_pend_q;
 
   // two-cell accumulator
-  reg [KP_CELL_W-1:0] acc_data_q[0:1];
   reg [KP_CELL_BYTES_W-1:0] acc_bytes_q[0:1];
   reg [1:0] acc_first_q;
   reg [1:0] acc_last_q;
@@ -274,16 +280,34 @@ module kp_ingress_port (
     end
   end
 
-  // accumulator data, one beat segment per write
-  integer seg;
+  // accumulator data, one beat segment per write, each segment behind its own gate
+  wire [2*KP_CELL_W-1:0] acc_data_all;
 
-  always @(posedge clk) begin
-    for (seg = 0; seg < BEATS; seg = seg + 1) begin
-      if (take && (fill_seg == seg[SEG_W-1:0])) begin
-        acc_data_q[wr_slot_q][seg*MAC_W+:MAC_W] <= ig_data_s1;
+  genvar slot;
+  genvar seg;
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
+      for (seg = 0; seg < BEATS; seg = seg + 1) begin : g_part
+        localparam [0:0] SLOT_INDEX = slot;
+        localparam [SEG_W-1:0] SEG_INDEX = seg;
+        wire seg_clk;
+        reg [MAC_W-1:0] seg_q;
+
+        kp_clock_gate u_seg_gate (
+            .clk(clk),
+            .gate_en(take && (wr_slot_q == SLOT_INDEX) && (fill_seg == SEG_INDEX)),
+            .test_en(1'b0),
+            .gate_clk(seg_clk)
+        );
+
+        always @(posedge seg_clk) begin
+          seg_q <= ig_data_s1;
+        end
+
+        assign acc_data_all[slot*KP_CELL_W+seg*MAC_W+:MAC_W] = seg_q;
       end
     end
-  end
+  endgenerate
 
   assign slot_ready = acc_ready_q[rd_slot_q];
   // deadline of the waiting cell: now when the other slot is full and a beat comes next,
@@ -293,7 +317,7 @@ module kp_ingress_port (
 
   assign slot_urgent = slot_ready && other_full && beat_valid;
   assign slot_soon = slot_ready && (other_full || fill_after[KP_CELL_BYTES_W-2]);
-  assign slot_data = acc_data_q[rd_slot_q];
+  assign slot_data = rd_slot_q ? acc_data_all[KP_CELL_W+:KP_CELL_W] : acc_data_all[0+:KP_CELL_W];
   assign slot_first = acc_first_q[rd_slot_q];
   assign slot_last = acc_last_q[rd_slot_q];
   assign slot_bytes = acc_bytes_q[rd_slot_q];

@@ -199,10 +199,17 @@ module kp_parser (
     end
   end
 
-  always @(posedge clk) begin
-    if (cell_trigger) begin
-      pa_data_s1 <= ig_cell_data;
-    end
+  wire pa_data_clk;
+
+  kp_clock_gate u_data_gate (
+      .clk(clk),
+      .gate_en(cell_trigger),
+      .test_en(1'b0),
+      .gate_clk(pa_data_clk)
+  );
+
+  always @(posedge pa_data_clk) begin
+    pa_data_s1 <= ig_cell_data;
   end
 
   // stage 2: header fields of the frame
@@ -354,10 +361,17 @@ module kp_parser (
     end
   end
 
-  always @(posedge clk) begin
-    if (pa_valid_s1) begin
-      pa_win_s2 <= window_shift[WIN1_BYTES*8-1:0];
-    end
+  wire pa_win_clk;
+
+  kp_clock_gate u_win_gate (
+      .clk(clk),
+      .gate_en(pa_valid_s1),
+      .test_en(1'b0),
+      .gate_clk(pa_win_clk)
+  );
+
+  always @(posedge pa_win_clk) begin
+    pa_win_s2 <= window_shift[WIN1_BYTES*8-1:0];
   end
 
   // stage 3: udp and bth fields
