@@ -1,4 +1,7 @@
-module kp_csr_drop_chk (
+module kp_csr_drop_chk #(
+    parameter int ADDR_W = 7,
+    parameter int STAT_W = 64
+) (
     input logic clk,
     input logic rst_n,
     input logic ad_drop_valid,
@@ -10,7 +13,14 @@ module kp_csr_drop_chk (
     input logic rd_data_valid,
     input logic event_pop,
     input logic op_event_s1,
-    input logic op_valid_s1
+    input logic op_valid_s1,
+    input logic [ADDR_W-1:0] op_addr_s1,
+    input logic ram_wr_en,
+    input logic [ADDR_W-1:0] ram_wr_addr,
+    input logic forward_s1,
+    input logic inc_s1,
+    input logic [STAT_W-1:0] count_s1,
+    input logic [STAT_W-1:0] ram_wr_data
 );
 
   // an event is never refused, so no increment is lost
@@ -34,9 +44,22 @@ module kp_csr_drop_chk (
   a_read_data_only :
   assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> op_valid_s1 && !op_event_s1);
 
+  // the forward flag, set in the read cycle, marks exactly a write of the previous cycle to the entry read
+  a_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s1 |-> forward_s1 == ($past(ram_wr_en) && ($past(ram_wr_addr) == op_addr_s1)));
+
+  // the grouped increment against a plain add, wrapping at the counter width
+  a_increment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inc_s1 && !clear_q |-> ram_wr_data == STAT_W'(count_s1 + 1'b1));
+
 endmodule
 
-bind kp_csr_drop kp_csr_drop_chk u_chk (
+bind kp_csr_drop kp_csr_drop_chk #(
+    .ADDR_W(ADDR_W),
+    .STAT_W(STAT_W)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ad_drop_valid(ad_drop_valid),
@@ -48,5 +71,12 @@ bind kp_csr_drop kp_csr_drop_chk u_chk (
     .rd_data_valid(rd_data_valid),
     .event_pop(event_pop),
     .op_event_s1(op_event_s1),
-    .op_valid_s1(op_valid_s1)
+    .op_valid_s1(op_valid_s1),
+    .op_addr_s1(op_addr_s1),
+    .ram_wr_en(ram_wr_en),
+    .ram_wr_addr(ram_wr_addr),
+    .forward_s1(forward_s1),
+    .inc_s1(inc_s1),
+    .count_s1(count_s1),
+    .ram_wr_data(ram_wr_data)
 );

@@ -25,6 +25,8 @@ module kp_csr_drop (
   localparam COUNT_W = $clog2(EVENT_DEPTH) + 1;
   localparam [COUNT_W-1:0] READ_ROOM = EVENT_DEPTH - 2;
   localparam [ADDR_W-1:0] LAST_ADDR = DEPTH - 1;
+  localparam GROUP_W = 16;
+  localparam GROUPS = STAT_W / GROUP_W;
 
   input wire clk;
   input wire rst_n;
@@ -111,31 +113,49 @@ module kp_csr_drop (
     end
   end
 
-  // the write of the previous cycle is not in the read data, so it is forwarded
-  reg last_wr_valid_q;
-  reg [ADDR_W-1:0] last_wr_addr_q;
-  reg [STAT_W-1:0] last_wr_data_q;
-
-  wire forward_s1 = last_wr_valid_q && (last_wr_addr_q == op_addr_s1);
-  wire [STAT_W-1:0] count_s1 = forward_s1 ? last_wr_data_q : ram_rd_data;
+  // write port, counter clear first
   wire inc_s1 = op_valid_s1 && op_event_s1;
-  wire [STAT_W-1:0] sum_s1 = count_s1 + 1'b1;
-
   wire ram_wr_en = clear_q || inc_s1;
   wire [ADDR_W-1:0] ram_wr_addr = clear_q ? clear_addr_q : op_addr_s1;
-  wire [STAT_W-1:0] ram_wr_data = clear_q ? {STAT_W{1'b0}} : sum_s1;
+  wire [STAT_W-1:0] ram_wr_data;
+
+  // The write of the previous cycle is not in the read data, so it is forwarded. The address
+  // compare is made in the read cycle, which keeps it off the increment path.
+  reg forward_s1;
+  reg [STAT_W-1:0] last_wr_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_wr_valid_q <= 1'b0;
-      last_wr_addr_q  <= {ADDR_W{1'b0}};
+      forward_s1 <= 1'b0;
     end else begin
-      last_wr_valid_q <= ram_wr_en;
-      if (ram_wr_en) begin
-        last_wr_addr_q <= ram_wr_addr;
-      end
+      forward_s1 <= ram_wr_en && (ram_wr_addr == ram_rd_addr);
     end
   end
+
+  wire [STAT_W-1:0] count_s1 = forward_s1 ? last_wr_data_q : ram_rd_data;
+
+  // increment by groups, the carry into a group taken from the all-ones flags below it
+  wire [GROUPS-2:0] group_ones_s1;
+  wire [GROUPS-1:0] group_carry_s1;
+  wire [STAT_W-1:0] sum_s1;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      wire [GROUP_W-1:0] part_s1 = count_s1[group*GROUP_W+:GROUP_W];
+
+      if (group == 0) begin : g_first
+        assign group_carry_s1[group] = 1'b1;
+      end else begin : g_upper
+        assign group_ones_s1[group-1] = &count_s1[(group-1)*GROUP_W+:GROUP_W];
+        assign group_carry_s1[group]  = &group_ones_s1[group-1:0];
+      end
+
+      assign sum_s1[group*GROUP_W+:GROUP_W] = group_carry_s1[group] ? part_s1 + 1'b1 : part_s1;
+    end
+  endgenerate
+
+  assign ram_wr_data = clear_q ? {STAT_W{1'b0}} : sum_s1;
 
   always @(posedge clk) begin
     if (ram_wr_en) begin

@@ -308,6 +308,115 @@ async def drop_counters(dut):
             assert got == expected[qid][reason], f"drop counter {qid}/{reason}: {got}, expected {expected[qid][reason]}"
 
 
+def drop_counter_entry(dut, qid, reason):
+    return dut.u_drop.u_ram.mem[qid * REASONS + reason]
+
+
+async def drive_drops(dut, events):
+    for qid, reason in events:
+        await FallingEdge(dut.clk)
+        dut.ad_drop_valid.value = 1
+        dut.ad_drop_qid.value = qid
+        dut.ad_drop_reason.value = reason
+    await FallingEdge(dut.clk)
+    dut.ad_drop_valid.value = 0
+
+
+@cocotb.test()
+async def drop_counter_carries(dut):
+    bench = await start(dut)
+    last = bench.nq - 1
+    starts = {
+        (0, 0): 0xFFFE,
+        (0, 1): 0xFFFF_FFFD,
+        (1, 2): 0xFFFF_FFFF_FFFC,
+        (last, 3): (1 << 64) - 3,
+        (last, 0): 0x1234_FFFF_0000_FFFE,
+        (last, 1): 0xFFFF_0000_FFFF_FFFE,
+        (2, 3): 0x7FFF_FFFF_FFFF_FFFF,
+    }
+    await FallingEdge(dut.clk)
+    for (qid, reason), value in starts.items():
+        drop_counter_entry(dut, qid, reason).value = value
+    await bench.wait(2)
+    expected = dict(starts)
+
+    # back to back on each counter, then alternating so the count comes in turn from the forward and the memory
+    for key in starts:
+        await drive_drops(dut, [key] * 5)
+        expected[key] += 5
+    keys = list(starts)
+    pairs = []
+    for first, second in zip(keys, keys[1:] + keys[:1]):
+        pairs += [first, second, first, first, second]
+        expected[first] += 3
+        expected[second] += 2
+    await drive_drops(dut, pairs)
+    await bench.wait(10)
+    for (qid, reason), value in expected.items():
+        got = await bench.read64(drop_counter_addr(qid, reason))
+        want = value % (1 << 64)
+        assert got == want, f"drop counter {qid}/{reason}: {got:#x}, expected {want:#x}"
+
+    # the high word read after the carry is the one latched with the low word
+    key = (0, 1)
+    addr = drop_counter_addr(*key)
+    await FallingEdge(dut.clk)
+    drop_counter_entry(dut, *key).value = 0x0000_0005_FFFF_FFFF
+    await bench.wait(2)
+    low = await bench.read_ok(addr)
+    await drive_drops(dut, [key] * 3)
+    await bench.wait(4)
+    high = await bench.read_ok(addr + 4)
+    assert (high << 32) | low == 0x0000_0005_FFFF_FFFF
+    assert await bench.read64(addr) == 0x0000_0006_0000_0002
+
+
+@cocotb.test()
+async def drop_counter_hammer(dut):
+    bench = await start(dut)
+    qid = bench.nq - 1
+    reason = 2
+    addr = drop_counter_addr(qid, reason)
+    first = (1 << 32) - 8
+    cycles = 3000
+    await FallingEdge(dut.clk)
+    drop_counter_entry(dut, qid, reason).value = first
+    await bench.wait(2)
+
+    # one event every cycle on the counter while its register is read without a pause
+    driven = [0]
+
+    async def hammer():
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            dut.ad_drop_valid.value = 1
+            dut.ad_drop_qid.value = qid
+            dut.ad_drop_reason.value = reason
+            driven[0] += 1
+        await FallingEdge(dut.clk)
+        dut.ad_drop_valid.value = 0
+
+    driver = cocotb.start_soon(hammer())
+    reads = []
+    previous = first
+    while not driver.done():
+        before = driven[0]
+        value = await bench.read64(addr)
+        after = driven[0]
+        assert first + before - 4 <= value <= first + after, (
+            f"read {value:#x} outside {first + before - 4:#x}..{first + after:#x}")
+        assert value >= previous, f"read {value:#x} after {previous:#x}"
+        previous = value
+        reads.append((before, after, value))
+    await driver
+    await bench.wait(10)
+    assert len(reads) >= 2
+    dut._log.info("%d reads ran into the stream, the first %s", len(reads), reads[:3])
+    got = await bench.read64(addr)
+    assert got == first + cycles, f"count {got:#x}, expected {first + cycles:#x}"
+
+
 @cocotb.test()
 async def interrupts(dut):
     bench = await start(dut)
