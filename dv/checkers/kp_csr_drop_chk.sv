@@ -12,14 +12,18 @@ module kp_csr_drop_chk #(
     input logic rd_grant,
     input logic rd_data_valid,
     input logic event_pop,
-    input logic op_event_s1,
     input logic op_valid_s1,
     input logic [ADDR_W-1:0] op_addr_s1,
+    input logic op_valid_s2,
+    input logic op_event_s2,
+    input logic [ADDR_W-1:0] op_addr_s2,
+    input logic inc_s2,
     input logic ram_wr_en,
     input logic [ADDR_W-1:0] ram_wr_addr,
-    input logic forward_s1,
-    input logic inc_s1,
-    input logic [STAT_W-1:0] count_s1,
+    input logic fwd_stage_s1,
+    input logic fwd_write_s1,
+    input logic [STAT_W/2-1:0] low_base_s1,
+    input logic [STAT_W/2-1:0] high_s2,
     input logic [STAT_W-1:0] ram_wr_data
 );
 
@@ -31,7 +35,7 @@ module kp_csr_drop_chk #(
   a_no_event_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) ad_drop_valid |-> !clear_q);
 
-  // one user of the read port a cycle, and read data one cycle after the grant
+  // one user of the read port a cycle, and read data two cycles after the grant
   a_port_shared :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_grant && event_pop));
 
@@ -39,20 +43,36 @@ module kp_csr_drop_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_req && !clear_q);
 
   a_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |=> rd_data_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |=> ##1 rd_data_valid);
 
   a_read_data_only :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> op_valid_s1 && !op_event_s1);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> op_valid_s2 && !op_event_s2);
 
-  // the forward flag, set in the read cycle, marks exactly a write of the previous cycle to the entry read
-  a_forward :
+  // write port and low half of the previous cycle
+  logic prev_wr_en;
+  logic [ADDR_W-1:0] prev_wr_addr;
+  logic [STAT_W/2-1:0] prev_low_base;
+
+  always_ff @(posedge clk) begin
+    prev_wr_en <= ram_wr_en;
+    prev_wr_addr <= ram_wr_addr;
+    prev_low_base <= low_base_s1;
+  end
+
+  // the forward flags, set in the read cycle, mark exactly an increment in the second stage and
+  // a write of the previous cycle to the entry read
+  a_forward_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid_s1 |-> forward_s1 == ($past(ram_wr_en) && ($past(ram_wr_addr) == op_addr_s1)));
+      op_valid_s1 |-> fwd_stage_s1 == (inc_s2 && (op_addr_s2 == op_addr_s1)));
 
-  // the grouped increment against a plain add, wrapping at the counter width
+  a_forward_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s1 |-> fwd_write_s1 == (prev_wr_en && (prev_wr_addr == op_addr_s1)));
+
+  // the split increment against a plain add, wrapping at the counter width
   a_increment :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inc_s1 && !clear_q |-> ram_wr_data == STAT_W'(count_s1 + 1'b1));
+      inc_s2 && !clear_q |-> ram_wr_data == STAT_W'({high_s2, prev_low_base} + 1'b1));
 
 endmodule
 
@@ -70,13 +90,17 @@ bind kp_csr_drop kp_csr_drop_chk #(
     .rd_grant(rd_grant),
     .rd_data_valid(rd_data_valid),
     .event_pop(event_pop),
-    .op_event_s1(op_event_s1),
     .op_valid_s1(op_valid_s1),
     .op_addr_s1(op_addr_s1),
+    .op_valid_s2(op_valid_s2),
+    .op_event_s2(op_event_s2),
+    .op_addr_s2(op_addr_s2),
+    .inc_s2(inc_s2),
     .ram_wr_en(ram_wr_en),
     .ram_wr_addr(ram_wr_addr),
-    .forward_s1(forward_s1),
-    .inc_s1(inc_s1),
-    .count_s1(count_s1),
+    .fwd_stage_s1(fwd_stage_s1),
+    .fwd_write_s1(fwd_write_s1),
+    .low_base_s1(low_base_s1),
+    .high_s2(high_s2),
     .ram_wr_data(ram_wr_data)
 );

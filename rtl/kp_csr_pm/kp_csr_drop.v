@@ -25,8 +25,7 @@ module kp_csr_drop (
   localparam COUNT_W = $clog2(EVENT_DEPTH) + 1;
   localparam [COUNT_W-1:0] READ_ROOM = EVENT_DEPTH - 2;
   localparam [ADDR_W-1:0] LAST_ADDR = DEPTH - 1;
-  localparam GROUP_W = 16;
-  localparam GROUPS = STAT_W / GROUP_W;
+  localparam HALF_W = STAT_W / 2;
 
   input wire clk;
   input wire rst_n;
@@ -90,7 +89,9 @@ module kp_csr_drop (
       .empty(event_empty)
   );
 
-  // read stage
+  // The low half is incremented in the first stage and the high half, with the registered carry,
+  // in the second, which writes the count. The count of an entry still in the second stage, or
+  // written in the cycle of its read, is not in the read data, so it is forwarded.
   wire ram_rd_en = event_pop || rd_grant;
   wire [ADDR_W-1:0] ram_rd_addr = rd_grant ? {rd_qid, rd_reason} : event_addr;
   wire [STAT_W-1:0] ram_rd_data;
@@ -98,64 +99,82 @@ module kp_csr_drop (
   reg op_valid_s1;
   reg op_event_s1;
   reg [ADDR_W-1:0] op_addr_s1;
+  reg op_valid_s2;
+  reg op_event_s2;
+  reg [ADDR_W-1:0] op_addr_s2;
+
+  // write port, counter clear first
+  wire inc_s2 = op_valid_s2 && op_event_s2;
+  wire ram_wr_en = clear_q || inc_s2;
+  wire [ADDR_W-1:0] ram_wr_addr = clear_q ? clear_addr_q : op_addr_s2;
+  wire [STAT_W-1:0] ram_wr_data;
+  reg [STAT_W-1:0] last_wr_data_q;
+
+  // forward matches, compared in the read cycle
+  wire inc_s1 = op_valid_s1 && op_event_s1;
+  reg fwd_stage_s1;
+  reg fwd_write_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_valid_s1 <= 1'b0;
-      op_event_s1 <= 1'b0;
-      op_addr_s1  <= {ADDR_W{1'b0}};
+      op_valid_s1  <= 1'b0;
+      op_event_s1  <= 1'b0;
+      op_addr_s1   <= {ADDR_W{1'b0}};
+      fwd_stage_s1 <= 1'b0;
+      fwd_write_s1 <= 1'b0;
     end else begin
-      op_valid_s1 <= ram_rd_en;
-      op_event_s1 <= event_pop;
+      op_valid_s1  <= ram_rd_en;
+      op_event_s1  <= event_pop;
+      fwd_stage_s1 <= inc_s1 && (op_addr_s1 == ram_rd_addr);
+      fwd_write_s1 <= ram_wr_en && (ram_wr_addr == ram_rd_addr);
       if (ram_rd_en) begin
         op_addr_s1 <= ram_rd_addr;
       end
     end
   end
 
-  // write port, counter clear first
-  wire inc_s1 = op_valid_s1 && op_event_s1;
-  wire ram_wr_en = clear_q || inc_s1;
-  wire [ADDR_W-1:0] ram_wr_addr = clear_q ? clear_addr_q : op_addr_s1;
-  wire [STAT_W-1:0] ram_wr_data;
+  // low half
+  reg [HALF_W-1:0] low_s2;
+  reg carry_s2;
+  reg fwd_high_s2;
+  reg [HALF_W-1:0] high_base_s2;
 
-  // The write of the previous cycle is not in the read data, so it is forwarded. The address
-  // compare is made in the read cycle, which keeps it off the increment path.
-  reg forward_s1;
-  reg [STAT_W-1:0] last_wr_data_q;
+  wire [HALF_W-1:0] low_base_s1 = fwd_stage_s1 ? low_s2 :
+      fwd_write_s1 ? last_wr_data_q[HALF_W-1:0] : ram_rd_data[HALF_W-1:0];
+  wire [HALF_W-1:0] high_base_s1 = fwd_write_s1 ? last_wr_data_q[STAT_W-1:HALF_W] :
+      ram_rd_data[STAT_W-1:HALF_W];
+  wire [HALF_W:0] low_sum_s1 = {1'b0, low_base_s1} + {{HALF_W{1'b0}}, op_event_s1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_s1 <= 1'b0;
+      op_valid_s2 <= 1'b0;
+      op_event_s2 <= 1'b0;
+      op_addr_s2  <= {ADDR_W{1'b0}};
+      carry_s2    <= 1'b0;
+      fwd_high_s2 <= 1'b0;
     end else begin
-      forward_s1 <= ram_wr_en && (ram_wr_addr == ram_rd_addr);
+      op_valid_s2 <= op_valid_s1;
+      op_event_s2 <= op_event_s1;
+      if (op_valid_s1) begin
+        op_addr_s2  <= op_addr_s1;
+        carry_s2    <= low_sum_s1[HALF_W];
+        fwd_high_s2 <= fwd_stage_s1;
+      end
     end
   end
 
-  wire [STAT_W-1:0] count_s1 = forward_s1 ? last_wr_data_q : ram_rd_data;
-
-  // increment by groups, the carry into a group taken from the all-ones flags below it
-  wire [GROUPS-2:0] group_ones_s1;
-  wire [GROUPS-1:0] group_carry_s1;
-  wire [STAT_W-1:0] sum_s1;
-
-  genvar group;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      wire [GROUP_W-1:0] part_s1 = count_s1[group*GROUP_W+:GROUP_W];
-
-      if (group == 0) begin : g_first
-        assign group_carry_s1[group] = 1'b1;
-      end else begin : g_upper
-        assign group_ones_s1[group-1] = &count_s1[(group-1)*GROUP_W+:GROUP_W];
-        assign group_carry_s1[group]  = &group_ones_s1[group-1:0];
-      end
-
-      assign sum_s1[group*GROUP_W+:GROUP_W] = group_carry_s1[group] ? part_s1 + 1'b1 : part_s1;
+  always @(posedge clk) begin
+    if (op_valid_s1) begin
+      low_s2 <= low_sum_s1[HALF_W-1:0];
+      high_base_s2 <= high_base_s1;
     end
-  endgenerate
+  end
 
-  assign ram_wr_data = clear_q ? {STAT_W{1'b0}} : sum_s1;
+  // high half, taken from the write of the previous cycle when that was the same entry
+  wire [HALF_W-1:0] high_s2 = fwd_high_s2 ? last_wr_data_q[STAT_W-1:HALF_W] : high_base_s2;
+  wire [HALF_W-1:0] high_sum_s2 = high_s2 + {{(HALF_W - 1) {1'b0}}, carry_s2};
+
+  assign ram_wr_data = clear_q ? {STAT_W{1'b0}} : {high_sum_s2, low_s2};
 
   always @(posedge clk) begin
     if (ram_wr_en) begin
@@ -176,8 +195,9 @@ module kp_csr_drop (
       .rd_data(ram_rd_data)
   );
 
-  assign rd_data_valid = op_valid_s1 && !op_event_s1;
-  assign rd_data = count_s1;
-  assign drop_busy = clear_q || !event_empty || op_valid_s1;
+  // a read adds nothing, so its high half skips the carry
+  assign rd_data_valid = op_valid_s2 && !op_event_s2;
+  assign rd_data = {high_s2, low_s2};
+  assign drop_busy = clear_q || !event_empty || op_valid_s1 || op_valid_s2;
 
 endmodule
