@@ -174,7 +174,9 @@ cr_tready          out    1      return accepted
 metadata in bits 27:24 and a cell count in bits 47:32. Bits 31:28 are ignored.
 One return can give back the cells of several packets of one QP and generation.
 The host must return, in total, exactly the charged cells given in the metadata
-of every RoCEv2 packet it receives. ``cr_tready`` is low while the Q-Channel is
+of every RoCEv2 packet it receives. A return accepted before
+``STATUS.QP_INIT_DONE`` is applied when the clear ends, to a cleared entry, so it
+is counted in ``CR_UNKNOWN_QP``. ``cr_tready`` is low while the Q-Channel is
 stopped and may be low at other times.
 
 CNP request
@@ -267,16 +269,19 @@ Packet checks
 -------------
 
 Every frame in the buffer receives one verdict when its last cell has arrived.
-The first failing check in this order decides the reason. Only the IP checks
-have counters of their own, and they count only the frames whose reason they
-are.
+The first failing check in this order decides the reason. The oversize and FCS
+rows are counted at the MAC, as given in the table above. The IP checks count
+only the frames whose reason they are. A frame that admission has already
+dropped is still checked and counted here, and a frame that fails a check here
+has already been counted in ``ADMIT`` if it was admitted, because admission
+comes first.
 
 =============  ==================================================================  ================
 Check          Rule                                                                Counter
 =============  ==================================================================  ================
 abort          the port was disabled during the frame                              none
-FCS            ``tuser`` was high on the last beat                                  ``DROP_FCS``
 oversize       the frame was cut at ``MAX_FRAME``, whatever its FCS flag           ``DROP_OVERSIZE``
+FCS            ``tuser`` was high on the last beat                                  ``DROP_FCS``
 length         IP frames: F must equal l3off + L, where F is the frame length      ``DROP_LENGTH``
                without FCS, except that any F up to 60 + 4 x ntags is accepted
                when F is larger than l3off + L (padding)
