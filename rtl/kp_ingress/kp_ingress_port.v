@@ -41,6 +41,7 @@ module kp_ingress_port (
   localparam [1:0] ST_SKIP = 2'd2;
 
   localparam [KP_CELL_BYTES_W-1:0] CELL_FULL = KP_CELL_BYTES;
+  localparam [KP_LEN_W-1:0] FRAME_CAP = ((1 << KP_PKT_CELLS_W) - 1) * KP_CELL_BYTES;
   localparam [KP_CELL_BYTES_W-1:0] CELL_MIN = KP_MIN_FRAME;
 
   input wire clk;
@@ -138,7 +139,10 @@ module kp_ingress_port (
 
   // beat decode
   wire [ROOM_W-1:0] beat_bytes_ext = {{(ROOM_W - BEAT_BYTES_W) {1'b0}}, ig_bytes_s1};
-  wire [ROOM_W-1:0] room_now = (state_q == ST_IDLE) ? {1'b0, max_frame} : room_q;
+  // a frame is cut at 255 cells even when MAX_FRAME allows up to 256, because
+  // the charge and every cell count downstream are 8 bits wide
+  wire [KP_LEN_W-1:0] frame_limit = (max_frame > FRAME_CAP) ? FRAME_CAP : max_frame;
+  wire [ROOM_W-1:0] room_now = (state_q == ST_IDLE) ? {1'b0, frame_limit} : room_q;
   wire fill_free = !acc_ready_q[wr_slot_q];
   wire frame_start = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1 && !ig_held_s1 && !abort_pend_q;
   wire frame_cont = ig_valid_s1 && (state_q == ST_RECV) && ig_en_s1;

@@ -317,3 +317,24 @@ async def merge_line_rate_short_frames(dut):
     await bench.drain(limit=400_000)
     for port in range(bench.num_ports):
         compare(port, bench.take_cells(port), want[port])
+
+
+@cocotb.test()
+async def max_frame_above_cell_limit(dut):
+    """A MAX_FRAME above 255 cells cuts frames at 16,320 bytes, so no frame takes more cells than its charge."""
+    bench = await synced(dut, 12)
+    cell_limit = 255 * 64
+    for port in range(bench.num_ports):
+        bench.set_max_frame(port, 16383)
+    await bench.wait(2)
+    for port in range(bench.num_ports):
+        want_cells, want_events = [], [0] * 5
+        for length in (cell_limit, cell_limit + 1, 16383):
+            frame = frame_bytes(bench.rng, length)
+            bench.send(port, frame, beat_gap_rate=0.1)
+            cells, events = expected_cells(frame, cell_limit)
+            want_cells += cells
+            add_events(want_events, events)
+        await bench.drain()
+        check_port(bench, port, want_cells, want_events)
+        assert want_events[EV_OVERSIZE] == 2
