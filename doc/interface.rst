@@ -626,7 +626,7 @@ Port p's block starts at ``0x1000 + 0x400 * p``.
 Offset   Name            Type  Reset       Fields
 =======  ==============  ====  ==========  ===================================================
 0x000    CFG             RW    0           [0] TRUST_DSCP, [3:1] DEFAULT_PRIO, [15:8] LOSSLESS
-0x004    MAX_FRAME       RW    9216        [13:0] bytes including FCS
+0x004    MAX_FRAME       RW    9216        [13:0] bytes including FCS, 64 to 16,320
 0x008    MAC_LO          RW    0           MAC address bits 31:0
 0x00C    MAC_HI          RW    0           [15:0] MAC address bits 47:32
 0x010    PCP_MAP         RW    0xFAC688    priority of PCP i in [3i+2:3i]
@@ -637,6 +637,8 @@ Offset   Name            Type  Reset       Fields
 =======  ==============  ====  ==========  ===================================================
 
 ``DSCP_MAP`` resets so that every DSCP maps to its class selector (DSCP >> 3).
+A value written to ``MAX_FRAME`` above 16,320 is stored as 16,320 and one below
+64 as 64, so a frame never needs more than 255 cells and a runt is never cut.
 
 Queue registers
 ---------------

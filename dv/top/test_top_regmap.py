@@ -66,6 +66,9 @@ async def register_map(dut):
                 continue
             await env.write(addr, 0xFFFFFFFF, model=False)
             seen = await env.read(addr)
+            if addr == regs.port_reg(0, regs.P_MAX_FRAME):
+                # the specification stores the largest value as 16,320
+                mask = 16320
             if seen != mask:
                 env.error(f"0x{addr:04x} after writing ones: 0x{seen:08x}, fields 0x{mask:08x}")
             await env.write(addr, reset[addr], model=False)

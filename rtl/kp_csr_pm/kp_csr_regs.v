@@ -113,6 +113,8 @@ module kp_csr_regs (
   // port and queue word indices
   localparam [3:0] P_CFG = KP_REG_P_CFG[5:2];
   localparam [3:0] P_MAX_FRAME = KP_REG_P_MAX_FRAME[5:2];
+  localparam [KP_LEN_W-1:0] MAX_FRAME_HI = 14'd16320;
+  localparam [KP_LEN_W-1:0] MAX_FRAME_LO = 14'd64;
   localparam [3:0] P_MAC_LO = KP_REG_P_MAC_LO[5:2];
   localparam [3:0] P_MAC_HI = KP_REG_P_MAC_HI[5:2];
   localparam [3:0] P_PCP_MAP = KP_REG_P_PCP_MAP[5:2];
@@ -388,6 +390,11 @@ module kp_csr_regs (
       reg [KP_PRIO_W-1:0] default_prio_q;
       reg [KP_PRIOS-1:0] lossless_q;
       reg [KP_LEN_W-1:0] max_frame_q;
+
+      // the limit is kept within one to 255 cells, so every cell count fits 8 bits
+      wire [KP_LEN_W-1:0] max_frame_raw = (max_frame_q & wr_keep[KP_LEN_W-1:0]) | wr_set[KP_LEN_W-1:0];
+      wire [KP_LEN_W-1:0] max_frame_clamp = (max_frame_raw > MAX_FRAME_HI) ? MAX_FRAME_HI :
+          (max_frame_raw < MAX_FRAME_LO) ? MAX_FRAME_LO : max_frame_raw;
       reg [47:0] mac_addr_q;
       reg [PCP_MAP_W-1:0] pcp_map_q;
       reg [15:0] pause_quanta_q;
@@ -424,7 +431,7 @@ module kp_csr_regs (
               lossless_q <= (lossless_q & wr_keep[15:8]) | wr_set[15:8];
             end
             P_MAX_FRAME:
-            max_frame_q <= (max_frame_q & wr_keep[KP_LEN_W-1:0]) | wr_set[KP_LEN_W-1:0];
+            max_frame_q <= max_frame_clamp;
             P_MAC_LO: mac_addr_q[31:0] <= (mac_addr_q[31:0] & wr_keep) | wr_set;
             P_MAC_HI: mac_addr_q[47:32] <= (mac_addr_q[47:32] & wr_keep[16-1:0]) | wr_set[16-1:0];
             P_PCP_MAP: pcp_map_q <= (pcp_map_q & wr_keep[PCP_MAP_W-1:0]) | wr_set[PCP_MAP_W-1:0];

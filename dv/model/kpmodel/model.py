@@ -242,6 +242,8 @@ class Queue:
     hdrm_used: int = 0
     xoff: bool = False
     drop_mode: bool = False
+    port: int = 0
+    prio: int = 0
 
     @property
     def occupancy(self):
@@ -267,7 +269,8 @@ class KpModel:
         for addr in self._shadowed_addrs():
             self.active[addr] = self.regs[addr]
         self.qps = [QpEntry() for _ in range(QP_ENTRIES)]
-        self.queues = [Queue() for _ in range(8 * self.num_ports)]
+        self.queues = [Queue(port=qid // 8, prio=qid % 8) for qid in range(8 * self.num_ports)]
+        self.pfc_listener = None
         self.hdrm_port_used = [0] * self.num_ports
         self.ports = [PortState(lfsr=LFSR_SEED ^ p) for p in range(self.num_ports)]
         for index, port in enumerate(self.ports):
@@ -337,6 +340,13 @@ class KpModel:
         if mask is None:
             return
         self.regs[addr] = value & mask
+        for port in range(self.num_ports):
+            if addr == regs.port_reg(port, regs.P_MAX_FRAME):
+                self.regs[addr] = min(max(value & mask, 64), 16320)
+            if addr == regs.port_reg(port, regs.P_CFG):
+                for prio in range(8):
+                    if not (value >> (8 + prio)) & 1:
+                        self._set_xoff(self.queues[8 * port + prio], False)
         if addr == regs.CTRL:
             for port in range(self.num_ports):
                 enabled = bool((value >> port) & 1)
@@ -371,8 +381,9 @@ class KpModel:
         return None
 
     # receive path
-    def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False):
-        """One frame with its FCS. in_progress marks a frame whose start the block did not see."""
+    def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False, aborted=False):
+        """One frame with its FCS. in_progress marks a frame whose start the block did not see, aborted one
+        that the port's disable ends after its headers, so that it is admitted and then rolled back."""
         state = self.ports[port]
         stats = self.port_stats[port]
         if in_progress:
@@ -415,7 +426,7 @@ class KpModel:
             outcome.meta.length = len(body)
 
         # verdict
-        reason = self._verdict(hdr, body, wire_len, fcs_error, oversize)
+        reason = ABORT if aborted else self._verdict(hdr, body, wire_len, fcs_error, oversize)
         if reason in (FCS, OVERSIZE):
             stats[VERDICT_COUNTERS[reason]] += 1
         if not outcome.admitted:
@@ -522,6 +533,9 @@ class KpModel:
         else:
             queue.shared_used += rest
         self.charged_total += cells
+        if lossless and (queue.occupancy > floor + self.queue_cfg(port, aprio, regs.Q_XOFF) or
+                         (to_headroom and rest)):
+            self._set_xoff(queue, True)
         stats["ADMIT"] += 1
         gen = 0
         cnp = False
@@ -574,6 +588,17 @@ class KpModel:
         elif queue.floor_used:
             queue.floor_used -= 1
         self.charged_total -= 1
+        if queue.xoff and not queue.hdrm_used:
+            floor = self.queue_cfg(queue.port, queue.prio, regs.Q_FLOOR)
+            if queue.occupancy < floor + self.queue_cfg(queue.port, queue.prio, regs.Q_XON):
+                self._set_xoff(queue, False)
+
+    def _set_xoff(self, queue, state):
+        if queue.xoff == state:
+            return
+        queue.xoff = state
+        if self.pfc_listener is not None:
+            self.pfc_listener(queue.port, queue.prio, state)
 
     # host side
     def delivered(self, meta, cells_used):

@@ -16,6 +16,11 @@ class Reg:
     output: str = ""
     lsb: int = 0
     shadowed: bool = False
+    low: int = 0
+    high: int = 0xFFFFFFFF
+
+    def stored(self, value):
+        return min(max(value & self.mask, self.low), self.high)
 
 
 def dscp_reset(k):
@@ -63,7 +68,7 @@ def register_map(num_ports):
         base = port_base(port)
         regs += [
             Reg(f"P{port}_CFG_TRUST", base + 0x00, "RW", 0, 0xFF0F, "", 0),
-            Reg(f"P{port}_MAX_FRAME", base + 0x04, "RW", 9216, 0x3FFF, "cs_max_frame", 14 * port),
+            Reg(f"P{port}_MAX_FRAME", base + 0x04, "RW", 9216, 0x3FFF, "cs_max_frame", 14 * port, low=64, high=16320),
             Reg(f"P{port}_MAC_LO", base + 0x08, "RW", 0, 0xFFFFFFFF, "cs_mac_addr", 48 * port),
             Reg(f"P{port}_MAC_HI", base + 0x0C, "RW", 0, 0xFFFF, "cs_mac_addr", 48 * port + 32),
             Reg(f"P{port}_PCP_MAP", base + 0x10, "RW", 0xFAC688, 0xFFFFFF, "cs_pcp_map", 24 * port),

@@ -77,9 +77,10 @@ async def access_types(dut):
         await bench.write_ok(reg.addr, 0xFFFFFFFF)
         after = await bench.read_ok(reg.addr)
         if reg.kind == "RW":
-            assert after == reg.mask, f"{reg.name}: all ones read back as {after:#x}, expected {reg.mask:#x}"
+            want = reg.stored(0xFFFFFFFF)
+            assert after == want, f"{reg.name}: all ones read back as {after:#x}, expected {want:#x}"
             await bench.write_ok(reg.addr, 0)
-            assert await bench.read_ok(reg.addr) == 0, f"{reg.name}: zero not kept"
+            assert await bench.read_ok(reg.addr) == reg.stored(0), f"{reg.name}: zero not stored as expected"
         elif reg.kind in ("W1C", "WO"):
             assert after == 0, f"{reg.name} reads {after:#x}"
         elif reg.name not in ("TIME_US", "STATUS"):
@@ -115,7 +116,7 @@ async def outputs_follow_registers(dut):
     regs = [reg for reg in register_map(bench.num_ports) if reg.kind == "RW"]
     values = {}
     for reg in regs:
-        values[reg.name] = random.getrandbits(32) & reg.mask
+        values[reg.name] = reg.stored(random.getrandbits(32))
         await bench.write_ok(reg.addr, values[reg.name])
     await bench.wait(2)
 
