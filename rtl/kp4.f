@@ -30,6 +30,7 @@ rtl/kp_buf/kp_buf.v
 rtl/kp_link/kp_link_free.v
 rtl/kp_link/kp_link_lram.v
 rtl/kp_link/kp_link_dram.v
+rtl/kp_link/kp_link_head.v
 rtl/kp_link/kp_link_port.v
 rtl/kp_link/kp_link_roll.v
 rtl/kp_link/kp_link_rel.v

@@ -16,6 +16,7 @@ dv/checkers/kp_parser_chk.sv
 dv/checkers/kp_icrc_chk.sv
 dv/checkers/kp_link_chk.sv
 dv/checkers/kp_link_free_chk.sv
+dv/checkers/kp_link_head_chk.sv
 dv/checkers/kp_link_port_chk.sv
 dv/checkers/kp_link_lram_chk.sv
 dv/checkers/kp_link_dram_chk.sv

@@ -172,9 +172,9 @@ module kp_link_formal #(
   always_comb begin
     if (wr_write) assume (usable[in_wr_bank]);
     // the fifos are sized for the real traffic; here the environment keeps within them
-    if (dec_valid) assume (!dut.g_port[0].u_port.u_dec.full_q && !dut.g_port[0].u_port.u_rejq.full_q);
-    if (vd_valid) assume (!dut.g_port[0].u_port.u_vd.full_q);
-    if (wr_valid && wr_last) assume (!dut.g_port[0].u_port.u_pend.full_q);
+    if (dec_valid) assume (!dut.g_port[0].u_port.u_dec.u_fifo.full_q && !dut.g_port[0].u_port.u_rejq.full_q);
+    if (vd_valid) assume (!dut.g_port[0].u_port.u_vd.u_fifo.full_q);
+    if (wr_valid && wr_last) assume (!dut.g_port[0].u_port.u_pend.u_fifo.full_q);
     if (dut.g_port[0].u_port.und_push) assume (!dut.g_port[0].u_port.u_undecided.full_q);
   end
 

@@ -190,13 +190,14 @@ module kp_link_port (
     end
   end
 
+  // the fifo heads are registered, so the read select of each fifo stays off the resolution path
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(PEND_DEPTH):0] pend_count;
   wire pend_full;
-  wire pend_empty;
+  wire dec_full;
+  wire vd_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  kp_fifo #(
+  kp_link_head #(
       .WIDTH(PEND_W),
       .DEPTH(PEND_DEPTH)
   ) u_pend (
@@ -208,18 +209,10 @@ module kp_link_port (
       .rd_valid(pend_valid),
       .rd_ready(pt_res_pop),
       .rd_data(pend_data),
-      .count(pend_count),
-      .full(pend_full),
-      .empty(pend_empty)
+      .full(pend_full)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(DEC_DEPTH):0] dec_count;
-  wire dec_full;
-  wire dec_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  kp_fifo #(
+  kp_link_head #(
       .WIDTH(DEC_ST_W),
       .DEPTH(DEC_DEPTH)
   ) u_dec (
@@ -231,18 +224,10 @@ module kp_link_port (
       .rd_valid(dec_fifo_valid),
       .rd_ready(pt_res_pop),
       .rd_data(pt_res_dec),
-      .count(dec_count),
-      .full(dec_full),
-      .empty(dec_empty)
+      .full(dec_full)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(DEC_DEPTH):0] vd_count;
-  wire vd_full;
-  wire vd_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  kp_fifo #(
+  kp_link_head #(
       .WIDTH(1),
       .DEPTH(DEC_DEPTH)
   ) u_vd (
@@ -254,9 +239,7 @@ module kp_link_port (
       .rd_valid(vd_fifo_valid),
       .rd_ready(pt_res_pop),
       .rd_data(pt_res_good),
-      .count(vd_count),
-      .full(vd_full),
-      .empty(vd_empty)
+      .full(vd_full)
   );
 
   // held cells of finished packets still waiting for their decision

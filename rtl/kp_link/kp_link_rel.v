@@ -47,6 +47,11 @@ module kp_link_rel (
   reg rel_valid_q;
   reg [KP_QID_W-1:0] rel_qid_q;
 
+  // new charge is added a cycle after it is known, to keep the resolution out of the owed sums
+  reg add_valid_q;
+  reg [KP_QID_W-1:0] add_qid_q;
+  reg [CC_W-1:0] add_cells_q;
+
   integer i;
   always @(*) begin
     for (i = 0; i < NQ; i = i + 1) begin
@@ -71,13 +76,13 @@ module kp_link_rel (
   genvar q;
   generate
     for (q = 0; q < NQ; q = q + 1) begin : g_queue
-      wire add = rl_add_valid && (rl_add_qid == q);
+      wire add = add_valid_q && (add_qid_q == q);
       wire take = pick_valid && (pick_qid == q);
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           owed_q[q] <= {KP_CNT_W{1'b0}};
         end else if (add || take) begin
-          owed_q[q] <= owed_q[q] + (add ? {{(KP_CNT_W - CC_W) {1'b0}}, rl_add_cells} : {KP_CNT_W{1'b0}})
+          owed_q[q] <= owed_q[q] + (add ? {{(KP_CNT_W - CC_W) {1'b0}}, add_cells_q} : {KP_CNT_W{1'b0}})
                      - {{(KP_CNT_W - 1) {1'b0}}, take};
         end
       end
@@ -88,9 +93,17 @@ module kp_link_rel (
     if (!rst_n) begin
       rel_valid_q <= 1'b0;
       rel_qid_q   <= {KP_QID_W{1'b0}};
+      add_valid_q <= 1'b0;
+      add_qid_q   <= {KP_QID_W{1'b0}};
+      add_cells_q <= {CC_W{1'b0}};
     end else begin
       rel_valid_q <= pick_valid;
       rel_qid_q   <= pick_qid;
+      add_valid_q <= rl_add_valid;
+      if (rl_add_valid) begin
+        add_qid_q   <= rl_add_qid;
+        add_cells_q <= rl_add_cells;
+      end
     end
   end
 
@@ -119,6 +132,6 @@ module kp_link_rel (
 
   assign lk_rel1_valid = rel_valid_q;
   assign lk_rel1_qid = rel_qid_q;
-  assign rl_busy = (|owed_nz) || rel_valid_q || lk_unch_valid;
+  assign rl_busy = (|owed_nz) || add_valid_q || rel_valid_q || lk_unch_valid;
 
 endmodule
