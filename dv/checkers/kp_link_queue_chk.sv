@@ -8,6 +8,8 @@ module kp_link_queue_chk #(
     input logic deq_fire,
     input logic cm_valid,
     input logic [4:0] cm_qid,
+    input logic deq_fwd,
+    input logic deq_single,
     input logic [NUM_PORTS*8-1:0] valid_q
 );
 
@@ -24,6 +26,10 @@ module kp_link_queue_chk #(
   a_nonempty_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n) cm_valid |=> valid_q[$past(cm_qid[$clog2(NUM_PORTS*8)-1:0])]);
 
+  // a forwarded descriptor belongs to a queue that just gained a second packet
+  a_fwd_not_single :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_fire && deq_fwd |-> !deq_single);
+
 endmodule
 
 bind kp_link_queue kp_link_queue_chk #(
@@ -36,5 +42,7 @@ bind kp_link_queue kp_link_queue_chk #(
     .deq_fire(deq_fire),
     .cm_valid(cm_valid),
     .cm_qid(cm_qid),
+    .deq_fwd(deq_fwd),
+    .deq_single(deq_single),
     .valid_q(valid_q)
 );

@@ -39,13 +39,17 @@ module kp_link_dram (
   output wire dr_parity_err;
   output wire dr_busy;
 
-  // write buffer, oldest entry first
+  // write buffer, a ring; a write always lands in the slot at the write pointer
   reg [ROW_W-1:0] buf_row_q[0:BUF_DEPTH-1];
   reg [WORD_W-1:0] buf_data_q[0:BUF_DEPTH-1];
+  reg [BI_W-1:0] wr_ptr_q;
+  reg [BI_W-1:0] rd_ptr_q;
   reg [BC_W-1:0] buf_count_q;
   reg near_full_q;
   reg fwd_q;
-  reg [WORD_W-1:0] fwd_data_q;
+  reg [BI_W-1:0] fwd_slot_q;
+  reg fwd_kept_q;
+  reg [WORD_W-1:0] kept_data_q;
   reg check_q;
   reg parity_err_q;
 
@@ -55,27 +59,30 @@ module kp_link_dram (
 
   // forwarding, youngest match wins
   reg hit;
-  reg [WORD_W-1:0] hit_data;
+  reg [BI_W-1:0] hit_slot;
+  reg [BI_W-1:0] age_slot;
   integer i;
   always @(*) begin
     hit = 1'b0;
-    hit_data = buf_data_q[0];
+    hit_slot = rd_ptr_q;
+    age_slot = rd_ptr_q;
     for (i = 0; i < BUF_DEPTH; i = i + 1) begin
-      if (i < buf_count_q && buf_row_q[i] == dr_rd_row) begin
+      if (i < buf_count_q && buf_row_q[age_slot] == dr_rd_row) begin
         hit = 1'b1;
-        hit_data = buf_data_q[i];
+        hit_slot = age_slot;
       end
+      age_slot = age_slot + 1'b1;
     end
   end
 
-  // the oldest buffered write goes first, else the new one bypasses the buffer
+  // A read takes the ram port even when the buffer holds its row, so that the
+  // write side does not wait for the row compare; the buffered word wins.
   wire buf_nonempty = buf_count_q != {BC_W{1'b0}};
-  wire ram_read = dr_rd_en && !hit;
-  wire write_slot = access_ok && !ram_read;
+  wire write_slot = access_ok && !dr_rd_en;
   wire drain = write_slot && buf_nonempty;
   wire bypass = write_slot && !buf_nonempty && dr_wr_en;
-  wire [ROW_W-1:0] write_row = buf_nonempty ? buf_row_q[0] : dr_wr_row;
-  wire [WORD_W-1:0] write_word = buf_nonempty ? buf_data_q[0] : dr_wr_data;
+  wire [ROW_W-1:0] write_row = buf_nonempty ? buf_row_q[rd_ptr_q] : dr_wr_row;
+  wire [WORD_W-1:0] write_word = buf_nonempty ? buf_data_q[rd_ptr_q] : dr_wr_data;
 
   kp_ram_sp #(
       .DEPTH(ROWS),
@@ -84,73 +91,80 @@ module kp_link_dram (
   ) u_ram (
       .clk(clk),
       .rst_n(rst_n),
-      .ram_en(ram_read || drain || bypass),
+      .ram_en(dr_rd_en || drain || bypass),
       .ram_we(drain || bypass),
-      .ram_addr(ram_read ? dr_rd_row : write_row),
+      .ram_addr(dr_rd_en ? dr_rd_row : write_row),
       .ram_wdata({^write_word, write_word}),
       .ram_rdata(ram_rdata),
       .ram_sleep(dr_sleep),
       .ram_awake(ram_awake)
   );
 
-  // buffer next state
+  // buffer next state; the slot at the write pointer is free whenever a write comes
   wire enqueue = dr_wr_en && !bypass;
-  wire [BC_W-1:0] buf_kept = buf_count_q - {{(BC_W - 1) {1'b0}}, drain};
-  wire [BI_W-1:0] buf_slot = buf_kept[BI_W-1:0];
-  wire [BC_W-1:0] buf_next_count = buf_kept + {{(BC_W - 1) {1'b0}}, enqueue};
+  wire [BC_W-1:0] buf_next_count = buf_count_q - {{(BC_W - 1) {1'b0}}, drain}
+                                 + {{(BC_W - 1) {1'b0}}, enqueue};
 
   wire buf_clk;
   kp_clock_gate u_buf_gate (
       .clk(clk),
-      .gate_en(drain || enqueue),
+      .gate_en(dr_wr_en),
       .test_en(1'b0),
       .gate_clk(buf_clk)
   );
 
   always @(posedge buf_clk) begin
-    if (drain) begin
-      for (i = 0; i < BUF_DEPTH - 1; i = i + 1) begin
-        buf_row_q[i]  <= buf_row_q[i+1];
-        buf_data_q[i] <= buf_data_q[i+1];
-      end
-    end
-    if (enqueue) begin
-      buf_row_q[buf_slot]  <= dr_wr_row;
-      buf_data_q[buf_slot] <= dr_wr_data;
-    end
+    buf_row_q[wr_ptr_q]  <= dr_wr_row;
+    buf_data_q[wr_ptr_q] <= dr_wr_data;
   end
 
-  wire fwd_clk;
-  kp_clock_gate u_fwd_gate (
+  // The forwarded word is taken from its slot a cycle after the read. Only the
+  // slot at the write pointer can change in between, so its word is kept aside.
+  wire kept_clk;
+  kp_clock_gate u_kept_gate (
       .clk(clk),
-      .gate_en(dr_rd_en),
+      .gate_en(dr_rd_en && dr_wr_en),
       .test_en(1'b0),
-      .gate_clk(fwd_clk)
+      .gate_clk(kept_clk)
   );
 
-  always @(posedge fwd_clk) begin
-    fwd_data_q <= hit_data;
+  always @(posedge kept_clk) begin
+    kept_data_q <= buf_data_q[wr_ptr_q];
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_ptr_q <= {BI_W{1'b0}};
+      rd_ptr_q <= {BI_W{1'b0}};
       buf_count_q <= {BC_W{1'b0}};
       near_full_q <= 1'b0;
       fwd_q <= 1'b0;
+      fwd_slot_q <= {BI_W{1'b0}};
+      fwd_kept_q <= 1'b0;
       check_q <= 1'b0;
       parity_err_q <= 1'b0;
     end else begin
+      if (dr_sleep) begin
+        wr_ptr_q <= {BI_W{1'b0}};
+        rd_ptr_q <= {BI_W{1'b0}};
+      end else begin
+        wr_ptr_q <= wr_ptr_q + {{(BI_W - 1) {1'b0}}, enqueue};
+        rd_ptr_q <= rd_ptr_q + {{(BI_W - 1) {1'b0}}, drain};
+      end
       buf_count_q <= dr_sleep ? {BC_W{1'b0}} : buf_next_count;
       near_full_q <= !dr_sleep && (buf_next_count > BUF_LIMIT);
       if (dr_rd_en) begin
         fwd_q <= hit;
+        fwd_slot_q <= hit_slot;
+        fwd_kept_q <= dr_wr_en && (hit_slot == wr_ptr_q);
       end
-      check_q <= ram_read;
+      check_q <= dr_rd_en && !hit;
       parity_err_q <= check_q && ^ram_rdata;
     end
   end
 
-  assign dr_rd_data = fwd_q ? fwd_data_q : ram_rdata[WORD_W-1:0];
+  wire [WORD_W-1:0] fwd_data = fwd_kept_q ? kept_data_q : buf_data_q[fwd_slot_q];
+  assign dr_rd_data = fwd_q ? fwd_data : ram_rdata[WORD_W-1:0];
   assign dr_near_full = near_full_q;
   assign dr_parity_err = parity_err_q;
   assign dr_busy = buf_nonempty;

@@ -53,9 +53,11 @@ module kp_link_lram (
   output wire lr_parity_err;
   output wire lr_busy;
 
-  // write buffer, oldest entry first; full leaves room for the two writes of one cycle
+  // write buffer, a ring; full leaves room for the two writes of one cycle
   reg [ROW_W-1:0] buf_row_q[0:BUF_DEPTH-1];
   reg [CELL_W-1:0] buf_data_q[0:BUF_DEPTH-1];
+  reg [BI_W-1:0] wr_ptr_q;
+  reg [BI_W-1:0] rd_ptr_q;
   reg [BC_W-1:0] buf_count_q;
   reg full_q;
 
@@ -75,21 +77,24 @@ module kp_link_lram (
   reg [CELL_W-1:0] walk_hit_data;
   reg roll_hit;
   reg [CELL_W-1:0] roll_hit_data;
+  reg [BI_W-1:0] age_slot;
   integer i;
   always @(*) begin
     walk_hit = 1'b0;
-    walk_hit_data = buf_data_q[0];
+    walk_hit_data = buf_data_q[rd_ptr_q];
     roll_hit = 1'b0;
-    roll_hit_data = buf_data_q[0];
+    roll_hit_data = buf_data_q[rd_ptr_q];
+    age_slot = rd_ptr_q;
     for (i = 0; i < BUF_DEPTH; i = i + 1) begin
-      if (i < buf_count_q && buf_row_q[i] == lr_walk_row) begin
+      if (i < buf_count_q && buf_row_q[age_slot] == lr_walk_row) begin
         walk_hit = 1'b1;
-        walk_hit_data = buf_data_q[i];
+        walk_hit_data = buf_data_q[age_slot];
       end
-      if (i < buf_count_q && buf_row_q[i] == lr_roll_row) begin
+      if (i < buf_count_q && buf_row_q[age_slot] == lr_roll_row) begin
         roll_hit = 1'b1;
-        roll_hit_data = buf_data_q[i];
+        roll_hit_data = buf_data_q[age_slot];
       end
+      age_slot = age_slot + 1'b1;
     end
   end
 
@@ -111,38 +116,32 @@ module kp_link_lram (
       .rst_n(rst_n),
       .ram_en(ram_read || drain),
       .ram_we(drain),
-      .ram_addr(drain ? buf_row_q[0] : read_row),
-      .ram_wdata({^buf_data_q[0], buf_data_q[0]}),
+      .ram_addr(drain ? buf_row_q[rd_ptr_q] : read_row),
+      .ram_wdata({^buf_data_q[rd_ptr_q], buf_data_q[rd_ptr_q]}),
       .ram_rdata(ram_rdata),
       .ram_sleep(lr_sleep),
       .ram_awake(ram_awake)
   );
 
-  // buffer next state
-  wire [BC_W-1:0] buf_kept = buf_count_q - {{(BC_W - 1) {1'b0}}, drain};
-  wire [BI_W-1:0] buf_slot = buf_kept[BI_W-1:0];
-  wire [BI_W-1:0] buf_slot2 = buf_slot + {{(BI_W - 1) {1'b0}}, lr_wr_en};
-  wire [BC_W-1:0] buf_next_count = buf_kept + {{(BC_W - 1) {1'b0}}, lr_wr_en}
+  // buffer next state; the write slots come from the write pointer alone, off the walker loop
+  wire [BI_W-1:0] buf_slot2 = wr_ptr_q + {{(BI_W - 1) {1'b0}}, lr_wr_en};
+  wire [BI_W-1:0] wr_ptr_next = buf_slot2 + {{(BI_W - 1) {1'b0}}, lr_wr2_en};
+  wire [BC_W-1:0] buf_next_count = buf_count_q - {{(BC_W - 1) {1'b0}}, drain}
+                                 + {{(BC_W - 1) {1'b0}}, lr_wr_en}
                                  + {{(BC_W - 1) {1'b0}}, lr_wr2_en};
 
   wire buf_clk;
   kp_clock_gate u_buf_gate (
       .clk(clk),
-      .gate_en(drain || lr_wr_en || lr_wr2_en),
+      .gate_en(lr_wr_en || lr_wr2_en),
       .test_en(1'b0),
       .gate_clk(buf_clk)
   );
 
   always @(posedge buf_clk) begin
-    if (drain) begin
-      for (i = 0; i < BUF_DEPTH - 1; i = i + 1) begin
-        buf_row_q[i]  <= buf_row_q[i+1];
-        buf_data_q[i] <= buf_data_q[i+1];
-      end
-    end
     if (lr_wr_en) begin
-      buf_row_q[buf_slot]  <= lr_wr_row;
-      buf_data_q[buf_slot] <= lr_wr_data;
+      buf_row_q[wr_ptr_q]  <= lr_wr_row;
+      buf_data_q[wr_ptr_q] <= lr_wr_data;
     end
     if (lr_wr2_en) begin
       buf_row_q[buf_slot2]  <= lr_wr2_row;
@@ -162,6 +161,8 @@ module kp_link_lram (
   // a sleeping bank has no live cell, so its pending links are void
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_ptr_q <= {BI_W{1'b0}};
+      rd_ptr_q <= {BI_W{1'b0}};
       buf_count_q <= {BC_W{1'b0}};
       full_q <= 1'b0;
       walk_fwd_q <= 1'b0;
@@ -169,6 +170,13 @@ module kp_link_lram (
       check_q <= 1'b0;
       parity_err_q <= 1'b0;
     end else begin
+      if (lr_sleep) begin
+        wr_ptr_q <= {BI_W{1'b0}};
+        rd_ptr_q <= {BI_W{1'b0}};
+      end else begin
+        wr_ptr_q <= wr_ptr_next;
+        rd_ptr_q <= rd_ptr_q + {{(BI_W - 1) {1'b0}}, drain};
+      end
       buf_count_q <= lr_sleep ? {BC_W{1'b0}} : buf_next_count;
       full_q <= !lr_sleep && (buf_next_count >= BUF_FULL);
       if (lr_walk_en) begin

@@ -74,6 +74,8 @@ module kp_link_queue (
   wire [NQ*CELL_W-1:0] head_all;
   wire [NQ*CELL_W-1:0] tail_head_all;
   wire [NQ*PD_W-1:0] tail_desc_all;
+  wire [NQ-1:0] single_all;
+  wire [NQ-1:0] fwd_all;
 
   reg ready_q;
   reg deq1_valid_q;
@@ -85,6 +87,11 @@ module kp_link_queue (
   reg done_q;
   reg [KP_QID_W-1:0] done_qid_q;
   reg [KP_LEN_W-1:0] done_len_q;
+  reg write_valid_q;
+  reg [CELL_W-1:0] write_cell_q;
+  reg [WORD_W-1:0] write_word_q;
+  reg deq1_fwd_q;
+  reg [WORD_W-1:0] deq1_fwd_word_q;
 
   wire [BANKS*WORD_W-1:0] dr_rd_data;
   wire [BANKS-1:0] dr_near_full;
@@ -95,12 +102,15 @@ module kp_link_queue (
   wire [QI_W-1:0] cm_index = cm_qid[QI_W-1:0];
   wire deq_fire = sc_deq_valid && ready_q;
   wire [CELL_W-1:0] deq_head = head_all[deq_index*CELL_W+:CELL_W];
-  wire deq_single = deq_head == tail_head_all[deq_index*CELL_W+:CELL_W];
-  wire deq_read = deq_fire && !deq_single;
+  wire deq_single = single_all[deq_index];
   wire [BANK_W-1:0] deq_bank = deq_head[CELL_W-1:ROW_W];
 
+  // a row whose write still waits in the write register is taken from there, not read
+  wire deq_fwd = write_valid_q && fwd_all[deq_index];
+  wire deq_read = deq_fire && !deq_single && !deq_fwd;
+
   // descriptor of the dequeued packet, one cycle later
-  wire [WORD_W-1:0] desc_word = dr_rd_data[deq1_bank_q*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] desc_word = deq1_fwd_q ? deq1_fwd_word_q : dr_rd_data[deq1_bank_q*WORD_W+:WORD_W];
   wire [CELL_W-1:0] desc_next = desc_word[PD_W+:CELL_W];
   wire [PD_W-1:0] deq1_desc = deq1_single_q ? deq1_desc_q : desc_word[PD_W-1:0];
   wire head_follow = deq1_valid_q && !deq1_single_q;
@@ -110,8 +120,21 @@ module kp_link_queue (
   wire cm_tail_leaves = deq_fire && deq_single && (sc_deq_qid == cm_qid);
   wire desc_write = cm_valid && cm_had && !cm_tail_leaves;
   wire [CELL_W-1:0] cm_old_tail = tail_head_all[cm_index*CELL_W+:CELL_W];
-  wire [BANK_W-1:0] write_bank = cm_old_tail[CELL_W-1:ROW_W];
-  wire [WORD_W-1:0] write_word = {cm_head, tail_desc_all[cm_index*PD_W+:PD_W]};
+  wire [BANK_W-1:0] write_bank = write_cell_q[CELL_W-1:ROW_W];
+
+  // the descriptor write reaches its bank a cycle after the commit
+  wire write_clk;
+  kp_clock_gate u_write_gate (
+      .clk(clk),
+      .gate_en(desc_write),
+      .test_en(1'b0),
+      .gate_clk(write_clk)
+  );
+
+  always @(posedge write_clk) begin
+    write_cell_q <= cm_old_tail;
+    write_word_q <= {cm_head, tail_desc_all[cm_index*PD_W+:PD_W]};
+  end
 
   genvar q;
   generate
@@ -157,6 +180,10 @@ module kp_link_queue (
       assign head_all[q*CELL_W+:CELL_W] = head_q;
       assign tail_head_all[q*CELL_W+:CELL_W] = tail_head_q;
       assign tail_desc_all[q*PD_W+:PD_W] = tail_desc_q;
+
+      // compared per queue so that the dequeue index only picks the result
+      assign single_all[q] = head_q == tail_head_q;
+      assign fwd_all[q] = head_q == write_cell_q;
     end
   endgenerate
 
@@ -176,9 +203,9 @@ module kp_link_queue (
           .dr_rd_en(deq_read && (deq_bank == b)),
           .dr_rd_row(deq_head[ROW_W-1:0]),
           .dr_rd_data(dr_rd_data[b*WORD_W+:WORD_W]),
-          .dr_wr_en(desc_write && (write_bank == b)),
-          .dr_wr_row(cm_old_tail[ROW_W-1:0]),
-          .dr_wr_data(write_word),
+          .dr_wr_en(write_valid_q && (write_bank == b)),
+          .dr_wr_row(write_cell_q[ROW_W-1:0]),
+          .dr_wr_data(write_word_q),
           .dr_near_full(dr_near_full[b]),
           .dr_parity_err(qu_parity_err[b]),
           .dr_busy(dr_busy[b])
@@ -225,7 +252,9 @@ module kp_link_queue (
       done_q <= 1'b0;
       done_qid_q <= {KP_QID_W{1'b0}};
       done_len_q <= {KP_LEN_W{1'b0}};
+      write_valid_q <= 1'b0;
     end else begin
+      write_valid_q <= desc_write;
       ready_q <= !deq_fire && (walk_next <= WALK_LIMIT) && !(|dr_near_full);
       deq1_valid_q <= deq_fire;
       done_q <= deq1_valid_q;
@@ -251,6 +280,8 @@ module kp_link_queue (
     deq1_head_q <= deq_head;
     deq1_desc_q <= tail_desc_all[deq_index*PD_W+:PD_W];
     deq1_bank_q <= deq_bank;
+    deq1_fwd_q <= deq_fwd;
+    deq1_fwd_word_q <= write_word_q;
   end
 
   assign lk_deq_ready = ready_q;
@@ -261,6 +292,6 @@ module kp_link_queue (
   assign wk_pkt_qid = walk_data[CELL_W+PD_W+:KP_QID_W];
   assign wk_pkt_head = walk_data[PD_W+:CELL_W];
   assign wk_pkt_desc = walk_data[PD_W-1:0];
-  assign qu_busy = deq1_valid_q || wk_pkt_valid || (|dr_busy);
+  assign qu_busy = write_valid_q || deq1_valid_q || wk_pkt_valid || (|dr_busy);
 
 endmodule
