@@ -1,4 +1,4 @@
-TOP_TESTS := frame_sizes headers backpressure errors oversize padding reset rollback qp_reinstall credit_race \
+TOP_TESTS := frame_sizes frame_sizes_long headers backpressure errors oversize padding reset rollback qp_reinstall credit_race \
   line_rate fill credit_cells ecn regmap
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
@@ -8,3 +8,22 @@ $(foreach test,$(TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
 $(foreach test,$(TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
 $(foreach test,$(TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
+
+# lossless priority with a pausing link partner
+TESTS += top_pfc_partner
+top_pfc_partner.TOP := kp_top
+top_pfc_partner.SOURCES := rtl/kp1.f
+top_pfc_partner.PARAMS := NUM_PORTS=1 MAC_W=512
+top_pfc_partner.MODULE := test_top_pfc_partner
+top_pfc_partner.SIGNOFF := yes
+
+# four ports merged into the host stream
+KP4_TOP_TESTS := kp4_merge
+
+TESTS += $(addprefix top_,$(KP4_TOP_TESTS))
+
+$(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
+$(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))

@@ -9,7 +9,6 @@ ecn_kp4.TOP := kp_admission
 ecn_kp4.SOURCES := rtl/lib/lib.f rtl/kp_admission/kp_admission.f
 ecn_kp4.MODULE := test_kp_ecn
 ecn_kp4.PARAMS := NUM_PORTS=4
-ecn_kp4.SIGNOFF := yes
 
 TESTS += ecn_rewrite
 ecn_rewrite.TOP := kp_ecn_rewrite

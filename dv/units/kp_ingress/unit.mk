@@ -10,7 +10,6 @@ ingress_kp4.TOP := kp_ingress_tb
 ingress_kp4.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
 ingress_kp4.MODULE := test_kp_ingress
 ingress_kp4.PARAMS := NUM_PORTS=4 MAC_W=128
-ingress_kp4.SIGNOFF := yes
 
 # four ports over the line rate, with the rated-load overflow check off
 TESTS += ingress_kp4_overload

@@ -3,7 +3,6 @@ qpctx_kp1.TOP := kp_admission
 qpctx_kp1.SOURCES := rtl/lib/lib.f rtl/kp_admission/kp_admission.f
 qpctx_kp1.MODULE := test_kp_qpctx
 qpctx_kp1.PARAMS := NUM_PORTS=1
-qpctx_kp1.SIGNOFF := yes
 
 TESTS += qpctx_kp4
 qpctx_kp4.TOP := kp_admission

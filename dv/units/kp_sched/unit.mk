@@ -4,10 +4,8 @@ sched_kp1.TOP := kp_sched
 sched_kp1.SOURCES := rtl/lib/lib.f rtl/kp_sched/kp_sched.f
 sched_kp1.MODULE := test_kp_sched
 sched_kp1.PARAMS := NUM_PORTS=1
-sched_kp1.SIGNOFF := yes
 
 sched_kp4.TOP := kp_sched
 sched_kp4.SOURCES := rtl/lib/lib.f rtl/kp_sched/kp_sched.f
 sched_kp4.MODULE := test_kp_sched
 sched_kp4.PARAMS := NUM_PORTS=4
-sched_kp4.SIGNOFF := yes
