@@ -270,7 +270,7 @@ class KpModel:
             self.active[addr] = self.regs[addr]
         self.qps = [QpEntry() for _ in range(QP_ENTRIES)]
         self.queues = [Queue(port=qid // 8, prio=qid % 8) for qid in range(8 * self.num_ports)]
-        self.pfc_listener = None
+        self.pfc_listener = getattr(self, "pfc_listener", None)
         self.hdrm_port_used = [0] * self.num_ports
         self.ports = [PortState(lfsr=LFSR_SEED ^ p) for p in range(self.num_ports)]
         for index, port in enumerate(self.ports):
