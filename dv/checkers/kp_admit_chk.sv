@@ -20,7 +20,13 @@ module kp_admit_chk #(
     input logic [       NQ*CNT_W-1:0] ad_occ,
     input logic [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used,
     input logic [          CNT_W-1:0] ad_shared_total,
-    input logic [          CNT_W-1:0] ad_charged_total
+    input logic [          CNT_W-1:0] ad_charged_total,
+    input logic                       qc_he_valid_s2,
+    input logic [          CNT_W-1:0] ad_fu_s2,
+    input logic [          CNT_W-1:0] ad_su_s2,
+    input logic [          CNT_W-1:0] ad_hu_s2,
+    input logic [          CNT_W-1:0] ad_occ_s2,
+    input logic [          CNT_W-1:0] ad_hpu_s2
 );
 
   localparam int PRIOS = 8;
@@ -62,6 +68,23 @@ module kp_admit_chk #(
 
   a_charged_total :
   assert property (@(posedge clk) disable iff (!rst_n) int'(ad_charged_total) == occ_sum);
+
+  // counters selected a cycle early, with the forwarded charge, match the queue's own
+  int sel_q;
+  int sel_p;
+
+  always_comb begin
+    sel_q = int'(ad_qid_s2) % NQ;
+    sel_p = sel_q / PRIOS;
+  end
+
+  a_sel_counters :
+  assert property (@(posedge clk) disable iff (!rst_n) qc_he_valid_s2 |->
+      (ad_fu_s2 == ad_floor_used[sel_q*CNT_W+:CNT_W]) &&
+      (ad_su_s2 == ad_shared_used[sel_q*CNT_W+:CNT_W]) &&
+      (ad_hu_s2 == ad_hdrm_used[sel_q*CNT_W+:CNT_W]) &&
+      (ad_occ_s2 == ad_occ[sel_q*CNT_W+:CNT_W]) &&
+      (ad_hpu_s2 == ad_hdrm_port_used[sel_p*CNT_W+:CNT_W]));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_port_headroom :
@@ -118,5 +141,11 @@ bind kp_admit kp_admit_chk #(
     .ad_occ           (ad_occ),
     .ad_hdrm_port_used(ad_hdrm_port_used),
     .ad_shared_total  (ad_shared_total),
-    .ad_charged_total (ad_charged_total)
+    .ad_charged_total (ad_charged_total),
+    .qc_he_valid_s2   (qc_he_valid_s2),
+    .ad_fu_s2         (ad_fu_s2),
+    .ad_su_s2         (ad_su_s2),
+    .ad_hu_s2         (ad_hu_s2),
+    .ad_occ_s2        (ad_occ_s2),
+    .ad_hpu_s2        (ad_hpu_s2)
 );

@@ -46,7 +46,7 @@ module kp_admit (
   localparam CNT_W = KP_CNT_W;
   localparam N_W = KP_PKT_CELLS_W;
   localparam WIDE_W = CNT_W + 2;
-  localparam THR_W = CNT_W + 8;
+  localparam KEY_W = CNT_W + 9;
   localparam [WIDE_W-1:0] CAP_LIMIT = KP_NUM_CELLS - KP_PREADMIT_MARGIN;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam PORT_LAST = NUM_PORTS - 1;
@@ -91,17 +91,35 @@ module kp_admit (
   output reg [1:0] ad_drop_reason;
   output reg ad_int_lossless;
 
-  // counters
+  // counters, whose vectors are read by the checker only
+  // verilator lint_off UNUSEDSIGNAL
   wire [NQ*CNT_W-1:0] ad_floor_used;
   wire [NQ*CNT_W-1:0] ad_shared_used;
   wire [NQ*CNT_W-1:0] ad_occ;
-  // the headroom vector is read by the checker only
-  // verilator lint_off UNUSEDSIGNAL
   wire [NQ*CNT_W-1:0] ad_hdrm_used;
-  // verilator lint_on UNUSEDSIGNAL
   wire [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used;
+  // verilator lint_on UNUSEDSIGNAL
   reg [CNT_W-1:0] ad_shared_total;
   reg [CNT_W-1:0] ad_charged_total;
+  wire [NQ*CNT_W-1:0] ad_fu_rel;
+  wire [NQ*CNT_W-1:0] ad_su_rel;
+  wire [NQ*CNT_W-1:0] ad_hu_rel;
+  wire [NQ*CNT_W-1:0] ad_occ_rel;
+  wire [NUM_PORTS*CNT_W-1:0] ad_hpu_rel;
+
+  // counters of the stage 2 queue and port, selected a cycle early
+  reg [CNT_W-1:0] ad_fu_pre_s2;
+  reg [CNT_W-1:0] ad_su_pre_s2;
+  reg [CNT_W-1:0] ad_hu_pre_s2;
+  reg [CNT_W-1:0] ad_occ_pre_s2;
+  reg [CNT_W-1:0] ad_hpu_pre_s2;
+  reg [CNT_W-1:0] ad_fu_byp_s2;
+  reg [CNT_W-1:0] ad_su_byp_s2;
+  reg [CNT_W-1:0] ad_hu_byp_s2;
+  reg [CNT_W-1:0] ad_occ_byp_s2;
+  reg [CNT_W-1:0] ad_hpu_byp_s2;
+  reg ad_byp_queue_s2;
+  reg ad_byp_port_s2;
 
   // stage 1: queue selection and the terms that do not depend on the counters
   wire [KP_PORT_W-1:0] ad_port_s1 = qc_he_data_s1[KP_HE_PORT_LSB+:KP_PORT_W] & PORT_MASK;
@@ -158,24 +176,28 @@ module kp_admit (
   wire [SEL_W-1:0] ad_sel_s2 = ad_qid_s2[SEL_W-1:0];
   wire signed [KP_ALPHA_W-1:0] ad_alpha_s2 = ad_alpha_q_s2;
 
-  // selected queue
-  wire [CNT_W-1:0] ad_fu_s2 = ad_floor_used[ad_sel_s2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ad_su_s2 = ad_shared_used[ad_sel_s2*CNT_W+:CNT_W];
-  reg [CNT_W-1:0] ad_hpu_s2;
-
-  always @(*) begin
-    ad_hpu_s2 = {CNT_W{1'b0}};
-    for (ps = 0; ps < NUM_PORTS; ps = ps + 1) begin
-      if (ad_port_s2 == ps[KP_PORT_W-1:0]) begin
-        ad_hpu_s2 = ad_hdrm_port_used[ps*CNT_W+:CNT_W];
-      end
-    end
-  end
+  // selected queue, with the charge of the operation ahead forwarded
+  wire [CNT_W-1:0] ad_fu_s2 = ad_byp_queue_s2 ? ad_fu_byp_s2 : ad_fu_pre_s2;
+  wire [CNT_W-1:0] ad_su_s2 = ad_byp_queue_s2 ? ad_su_byp_s2 : ad_su_pre_s2;
+  wire [CNT_W-1:0] ad_hu_s2 = ad_byp_queue_s2 ? ad_hu_byp_s2 : ad_hu_pre_s2;
+  wire [CNT_W-1:0] ad_occ_s2 = ad_byp_queue_s2 ? ad_occ_byp_s2 : ad_occ_pre_s2;
+  wire [CNT_W-1:0] ad_hpu_s2 = ad_byp_port_s2 ? ad_hpu_byp_s2 : ad_hpu_pre_s2;
 
   wire ad_xoff_s2 = pf_xoff[ad_sel_s2];
   wire ad_dropmode_s2 = pf_drop_mode[ad_sel_s2];
 
-  assign ad_qdepth_s2 = ad_occ[ad_sel_s2*CNT_W+:CNT_W];
+  assign ad_qdepth_s2 = ad_occ_s2;
+
+  // releases of the selected queue in this cycle
+  wire ad_hit0_s2 = lk_rel0_valid && (lk_rel0_qid == ad_qid_s2);
+  wire ad_hit1_s2 = lk_rel1_valid && (lk_rel1_qid == ad_qid_s2);
+  wire [1:0] ad_count_s2 = {1'b0, ad_hit0_s2} + {1'b0, ad_hit1_s2};
+  wire [1:0] ad_take_h_s2 = !(|ad_hu_s2) ? 2'd0 :
+      ((ad_count_s2 == 2'd2) && !(|ad_hu_s2[CNT_W-1:1])) ? 2'd1 : ad_count_s2;
+  wire [1:0] ad_left_s_s2 = ad_count_s2 - ad_take_h_s2;
+  wire [1:0] ad_take_s_s2 = !(|ad_su_s2) ? 2'd0 :
+      ((ad_left_s_s2 == 2'd2) && !(|ad_su_s2[CNT_W-1:1])) ? 2'd1 : ad_left_s_s2;
+  wire [1:0] ad_take_f_s2 = ad_left_s_s2 - ad_take_s_s2;
 
   // cap, against the room left for this charge
   wire [WIDE_W-1:0] ad_cap_sum_s2 = {2'b00, ad_charged_total} + {2'b00, lk_held_cells};
@@ -193,12 +215,21 @@ module kp_admit (
   wire [CNT_W:0] ad_free_diff_s2 = {1'b0, cs_shared_pool} - {1'b0, ad_shared_total};
   wire [CNT_W-1:0] ad_free_s2 = ad_free_diff_s2[CNT_W] ? {CNT_W{1'b0}} : ad_free_diff_s2[CNT_W-1:0];
   wire [KP_ALPHA_W-1:0] ad_alpha_neg_s2 = -ad_alpha_s2;
-  wire [THR_W-1:0] ad_thr_wide_s2 = ad_alpha_s2[KP_ALPHA_W-1] ?
-      {{(THR_W - CNT_W) {1'b0}}, ad_free_s2} >> ad_alpha_neg_s2 :
-      {{(THR_W - CNT_W) {1'b0}}, ad_free_s2} << ad_alpha_s2[KP_ALPHA_W-2:0];
-  wire [CNT_W-1:0] ad_thr_s2 = (|ad_thr_wide_s2[THR_W-1:CNT_W]) ? CNT_MAX : ad_thr_wide_s2[CNT_W-1:0];
+
+  // The shift is moved from the free count onto the queue's own count, so it
+  // stays off the loop through the shared total. For alpha >= 0,
+  // su < free << alpha exactly when (su >> alpha) < free, and the 15-bit
+  // saturation only fails su == CNT_MAX. For alpha < 0, su < free >> -alpha
+  // exactly when ((su + 1) << -alpha) - 1 < free.
+  wire [KEY_W-1:0] ad_su_wide_s2 = {{(KEY_W - CNT_W) {1'b0}}, ad_su_s2};
+  wire [KEY_W-1:0] ad_su_key_s2 = ad_alpha_s2[KP_ALPHA_W-1] ?
+      ((ad_su_wide_s2 + 1'b1) << ad_alpha_neg_s2) - 1'b1 :
+      ad_su_wide_s2 >> ad_alpha_s2[KP_ALPHA_W-2:0];
+  wire ad_su_full_s2 = !ad_alpha_s2[KP_ALPHA_W-1] && (ad_su_s2 == CNT_MAX);
+  wire ad_below_thr_s2 = !ad_su_full_s2 &&
+      (ad_su_key_s2 < {{(KEY_W - CNT_W) {1'b0}}, ad_free_s2});
   wire ad_shared_ok_s2 = ad_r_zero_s2 ||
-      (({{(CNT_W - N_W) {1'b0}}, ad_r_s2} <= ad_free_s2) && (ad_su_s2 < ad_thr_s2));
+      (({{(CNT_W - N_W) {1'b0}}, ad_r_s2} <= ad_free_s2) && ad_below_thr_s2);
 
   // headroom, against the room left in the port
   wire [CNT_W:0] ad_hdrm_room_s2 = {1'b0, ad_headroom_s2} - {1'b0, ad_hpu_s2};
@@ -261,20 +292,15 @@ module kp_admit (
 
   wire [1:0] ad_rel_h[0:NQ-1];
   wire [1:0] ad_rel_s[0:NQ-1];
-  wire [1:0] ad_take_f[0:NQ-1];
-  wire [NQ*CNT_W-1:0] ad_fu_rel;
-  wire [NQ*CNT_W-1:0] ad_su_rel;
-  wire [NQ*CNT_W-1:0] ad_hu_rel;
-  wire [NQ*CNT_W-1:0] ad_occ_rel;
 
   // charged values of the selected queue, from its released values
   // a floor that fills ends exactly at the floor, so that sum needs no f
-  wire [CNT_W-1:0] ad_fu_rel_sel = ad_fu_rel[ad_sel_s2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ad_su_rel_sel = ad_su_rel[ad_sel_s2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ad_hu_rel_sel = ad_hu_rel[ad_sel_s2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ad_occ_rel_sel = ad_occ_rel[ad_sel_s2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_fu_rel_sel = ad_fu_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_f_s2};
+  wire [CNT_W-1:0] ad_su_rel_sel = ad_su_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_s_s2};
+  wire [CNT_W-1:0] ad_hu_rel_sel = ad_hu_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_h_s2};
+  wire [CNT_W-1:0] ad_occ_rel_sel = ad_occ_s2 - {{(CNT_W - 2) {1'b0}}, ad_count_s2};
   wire [CNT_W-1:0] ad_fu_plus_n = ad_fu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
-  wire [CNT_W-1:0] ad_floor_less = ad_floor_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_f[ad_sel_s2]};
+  wire [CNT_W-1:0] ad_floor_less = ad_floor_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_f_s2};
   wire [CNT_W-1:0] ad_fu_chg = ad_floor_full_s2 ? ad_fu_rel_sel :
       ad_over_neg_s2 ? ad_fu_plus_n : ad_floor_less;
   wire [CNT_W-1:0] ad_su_chg = ad_su_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
@@ -312,7 +338,6 @@ module kp_admit (
 
       assign ad_rel_h[q] = take_h;
       assign ad_rel_s[q] = take_s;
-      assign ad_take_f[q] = take_f;
       assign ad_fu_rel[q*CNT_W+:CNT_W] = fu_rel;
       assign ad_su_rel[q*CNT_W+:CNT_W] = su_rel;
       assign ad_hu_rel[q*CNT_W+:CNT_W] = hu_rel;
@@ -380,6 +405,7 @@ module kp_admit (
       end
 
       assign ad_hdrm_port_used[pt*CNT_W+:CNT_W] = hpu;
+      assign ad_hpu_rel[pt*CNT_W+:CNT_W] = hpu_rel;
     end
   endgenerate
 
@@ -399,6 +425,51 @@ module kp_admit (
   end
 
   assign ad_charged = ad_charged_total;
+
+  // stage 1 selects its counters after this cycle's releases; when the
+  // stage 2 operation charges the same queue or port, its charged values
+  // are kept beside them and chosen in stage 2
+  reg [CNT_W-1:0] ad_hpu_pre_s1;
+  reg [1:0] ad_rel_hdrm_sel;
+
+  always @(*) begin
+    ad_hpu_pre_s1 = {CNT_W{1'b0}};
+    ad_rel_hdrm_sel = 2'd0;
+    for (ps = 0; ps < NUM_PORTS; ps = ps + 1) begin
+      if (ad_port_s1 == ps[KP_PORT_W-1:0]) begin
+        ad_hpu_pre_s1 = ad_hpu_rel[ps*CNT_W+:CNT_W];
+      end
+      if (ad_port_s2 == ps[KP_PORT_W-1:0]) begin
+        ad_rel_hdrm_sel = ad_rel_hdrm_port[ps];
+      end
+    end
+  end
+
+  wire [CNT_W-1:0] ad_hpu_rel_sel = ad_hpu_s2 - {{(CNT_W - 2) {1'b0}}, ad_rel_hdrm_sel};
+  wire [CNT_W-1:0] ad_hpu_chg_sel = ad_hpu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+
+  always @(posedge ad_clk_s2) begin
+    ad_fu_pre_s2 <= ad_fu_rel[ad_sel_s1*CNT_W+:CNT_W];
+    ad_su_pre_s2 <= ad_su_rel[ad_sel_s1*CNT_W+:CNT_W];
+    ad_hu_pre_s2 <= ad_hu_rel[ad_sel_s1*CNT_W+:CNT_W];
+    ad_occ_pre_s2 <= ad_occ_rel[ad_sel_s1*CNT_W+:CNT_W];
+    ad_hpu_pre_s2 <= ad_hpu_pre_s1;
+    ad_fu_byp_s2 <= ad_fu_chg;
+    ad_su_byp_s2 <= ad_charge_shared ? ad_su_chg : ad_su_rel_sel;
+    ad_hu_byp_s2 <= ad_charge_hdrm ? ad_hu_chg : ad_hu_rel_sel;
+    ad_occ_byp_s2 <= ad_occ_chg;
+    ad_hpu_byp_s2 <= ad_charge_hdrm ? ad_hpu_chg_sel : ad_hpu_rel_sel;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_byp_queue_s2 <= 1'b0;
+      ad_byp_port_s2  <= 1'b0;
+    end else begin
+      ad_byp_queue_s2 <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
+      ad_byp_port_s2  <= ad_charge_s2 && (ad_port_s2 == ad_port_s1);
+    end
+  end
 
   // enqueue and drop reports, visible with the charge
   always @(posedge clk or negedge rst_n) begin

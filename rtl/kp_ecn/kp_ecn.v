@@ -40,6 +40,8 @@ module kp_ecn (
   localparam NQ = NUM_PORTS * KP_PRIOS;
   localparam CNT_W = KP_CNT_W;
   localparam PROD_W = KP_CNT_W + KP_SLOPE_W;
+  localparam HALF_W = KP_SLOPE_W / 2;
+  localparam PART_W = KP_CNT_W + HALF_W;
   localparam CNP_REC_W = KP_CNP_PORT_LSB + KP_PORT_W;
   localparam CNP_FIFO_DEPTH = 4;
   localparam SEL_W = $clog2(NQ);
@@ -93,11 +95,12 @@ module kp_ecn (
   reg ec_force_s3;
   reg ec_q_below_s3;
   reg ec_q_above_s3;
-  reg [CNT_W-1:0] ec_q_diff_s3;
-  reg [KP_SLOPE_W-1:0] ec_q_slope_s3;
+  reg [PART_W-1:0] ec_q_low_s3;
+  reg [PART_W-1:0] ec_q_high_s3;
   reg ec_qp_below_s3;
   reg ec_qp_above_s3;
-  reg [CNT_W-1:0] ec_qp_diff_s3;
+  reg [PART_W-1:0] ec_qp_low_s3;
+  reg [PART_W-1:0] ec_qp_high_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,14 +121,25 @@ module kp_ecn (
       .gate_clk(ec_clk_s3)
   );
 
+  // the multiply is split by slope halves, and stage 3 adds the two parts
+  wire [CNT_W-1:0] ec_q_diff_s2 = ad_qdepth_s2 - ec_q_min_s2;
+  wire [CNT_W-1:0] ec_qp_diff_s2 = qc_occ_s2 - cs_qp_ecn_min;
+  wire [PART_W-1:0] ec_q_diff_wide_s2 = {{HALF_W{1'b0}}, ec_q_diff_s2};
+  wire [PART_W-1:0] ec_qp_diff_wide_s2 = {{HALF_W{1'b0}}, ec_qp_diff_s2};
+  wire [PART_W-1:0] ec_q_slope_low_s2 = {{CNT_W{1'b0}}, ec_q_slope_s2[HALF_W-1:0]};
+  wire [PART_W-1:0] ec_q_slope_high_s2 = {{CNT_W{1'b0}}, ec_q_slope_s2[KP_SLOPE_W-1:HALF_W]};
+  wire [PART_W-1:0] ec_qp_slope_low_s2 = {{CNT_W{1'b0}}, cs_qp_ecn_slope[HALF_W-1:0]};
+  wire [PART_W-1:0] ec_qp_slope_high_s2 = {{CNT_W{1'b0}}, cs_qp_ecn_slope[KP_SLOPE_W-1:HALF_W]};
+
   always @(posedge ec_clk_s3) begin
     ec_q_below_s3  <= (ad_qdepth_s2 < ec_q_min_s2);
     ec_q_above_s3  <= (ad_qdepth_s2 > ec_q_max_s2);
-    ec_q_diff_s3   <= ad_qdepth_s2 - ec_q_min_s2;
-    ec_q_slope_s3  <= ec_q_slope_s2;
+    ec_q_low_s3    <= ec_q_diff_wide_s2 * ec_q_slope_low_s2;
+    ec_q_high_s3   <= ec_q_diff_wide_s2 * ec_q_slope_high_s2;
     ec_qp_below_s3 <= (qc_occ_s2 < cs_qp_ecn_min);
     ec_qp_above_s3 <= (qc_occ_s2 > cs_qp_ecn_max);
-    ec_qp_diff_s3  <= qc_occ_s2 - cs_qp_ecn_min;
+    ec_qp_low_s3   <= ec_qp_diff_wide_s2 * ec_qp_slope_low_s2;
+    ec_qp_high_s3  <= ec_qp_diff_wide_s2 * ec_qp_slope_high_s2;
   end
 
   // stage 3: draw and mark
@@ -168,9 +182,8 @@ module kp_ecn (
     end
   endgenerate
 
-  // the multiply has this stage to itself
-  wire [PROD_W-1:0] ec_q_prod_s3 = ec_q_diff_s3 * ec_q_slope_s3;
-  wire [PROD_W-1:0] ec_qp_prod_s3 = ec_qp_diff_s3 * cs_qp_ecn_slope;
+  wire [PROD_W-1:0] ec_q_prod_s3 = {ec_q_high_s3, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, ec_q_low_s3};
+  wire [PROD_W-1:0] ec_qp_prod_s3 = {ec_qp_high_s3, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, ec_qp_low_s3};
   wire [PROD_W-1:0] ec_draw_wide_s3 = {{(PROD_W - KP_LFSR_W) {1'b0}}, ec_draw_s3};
   wire ec_q_judge_s3 = !ec_q_below_s3 && (ec_q_above_s3 || (ec_q_prod_s3 > ec_draw_wide_s3));
   wire ec_qp_judge_s3 = qc_known_s3 && !ec_qp_below_s3 &&
