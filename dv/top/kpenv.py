@@ -70,14 +70,19 @@ class KpEnv:
         self.clock_started = False
 
         # the mac keeps its frame across a reset, as a real link does
-        self.mac = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mac_rx"), dut.clk)
-        self.mac.log.setLevel("WARNING")
+        # the streams of several ports share one bus, which a subclass drives itself
+        self.mac = None
+        if num_ports == 1:
+            self.mac = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mac_rx"), dut.clk)
+            self.mac.log.setLevel("WARNING")
         self.host = AxiStreamSink(AxiStreamBus.from_prefix(dut, "host"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.host.log.setLevel("WARNING")
-        self.pfc = AxiStreamSink(AxiStreamBus.from_prefix(dut, "pfc"), dut.clk, dut.rst_n,
-                                 reset_active_level=False)
-        self.pfc.log.setLevel("WARNING")
+        self.pfc = None
+        if num_ports == 1:
+            self.pfc = AxiStreamSink(AxiStreamBus.from_prefix(dut, "pfc"), dut.clk, dut.rst_n,
+                                     reset_active_level=False)
+            self.pfc.log.setLevel("WARNING")
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         logging.getLogger(f"cocotb.{dut._name}.s_axil").setLevel("WARNING")
@@ -439,7 +444,8 @@ class KpEnv:
 
     async def drain(self, quiet_cycles=20000):
         """Host reads everything and every credit goes back; stops early when the host sees nothing new."""
-        await self.mac.wait()
+        if self.mac is not None:
+            await self.mac.wait()
         self.host.pause = False
         self.host.clear_pause_generator()
         self.credit_hold = False

@@ -161,6 +161,19 @@ class DrivenEnv(KpEnv):
             else:
                 held = None
 
+    async def _pfc_mac(self):
+        """Lossy ports never ask for a PFC frame."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not self.in_reset and int(dut.pfc_req.value):
+                self.error(f"pfc_req 0x{int(dut.pfc_req.value):x} at cycle {self.cycle} with no lossless priority")
+                while int(dut.pfc_req.value):
+                    await RisingEdge(dut.clk)
+
+    async def _pfc_monitor(self):
+        return
+
     async def enable_ports(self, mask):
         ctrl = self.model.regs[0x004]
         await self.write(0x004, (ctrl & ~0xF) | mask)
