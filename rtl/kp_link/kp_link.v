@@ -509,6 +509,7 @@ module kp_link (
   );
 
   // per-bank free lists and link rams
+  wire [BANKS-1:0] fl_avail;
   wire [BANKS-1:0] fl_parity_err;
   wire [BANKS-1:0] fl_busy;
   wire [BANKS-1:0] lr_parity_err;
@@ -529,7 +530,7 @@ module kp_link (
           .fl_push0_row(bf_rd_cell[ROW_W-1:0]),
           .fl_push1_valid(rb_free_valid && (rb_bank == b)),
           .fl_push1_row(rb_free_cell[ROW_W-1:0]),
-          .fl_avail(lk_fl_avail[b]),
+          .fl_avail(fl_avail[b]),
           .fl_head(lk_fl_head[b*ROW_W+:ROW_W]),
           .fl_push1_room(fl_room[b]),
           .fl_live(lk_bank_live[b]),
@@ -565,6 +566,21 @@ module kp_link (
       );
     end
   endgenerate
+
+  // write steering
+  // the link writes of arriving cells fill the link write buffer of their bank,
+  // and a full buffer refuses rollback reads, so new cells avoid the bank the
+  // rollback reads while another awake bank has a free cell
+  reg [BANKS-1:0] rb_steer_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_steer_q <= {BANKS{1'b0}};
+    end else begin
+      rb_steer_q <= rb_link_en;
+    end
+  end
+  wire steer_other = |(fl_avail & bf_bank_awake & ~rb_steer_q);
+  assign lk_fl_avail = steer_other ? fl_avail & ~rb_steer_q : fl_avail;
 
   // cell counters
   reg [KP_CNT_W-1:0] used_q;
