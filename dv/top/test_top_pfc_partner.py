@@ -40,9 +40,9 @@ QPNS = (QP_PLAIN, QP_OVERRIDE, QP_FOUR)
 # the spec's limit from the admission to the request, the admission being at the second cell
 XOFF_LIMIT = 20
 # The block releases a cell when it reads it for the host, the model when the host has taken the whole
-# packet, so the block's occupancy can be lower by what its host output holds. Decisions within this many
-# cells of a threshold are not judged.
-HOST_STAGE_CELLS = 64
+# packet, so the block's occupancy can be lower by what its host output has read ahead. That is taken as
+# at most one packet of the largest size, and decisions within that many cells of a threshold are not judged.
+HOST_STAGE_CELLS = MAX_FRAME_CELLS
 
 
 def headroom_allowance():
@@ -474,3 +474,29 @@ async def crossing_at_refresh_expiry(dut):
         await check_end(env)
 
     await watchdog(body(), 3000000)
+
+
+@cocotb.test()
+async def override_pauses_received_priority(dut):
+    """Frames received on priority 3 for a QP scheduled on 5: PFC pauses 3, never 5, and nothing drops."""
+    env = PfcEnv(dut, seed=503)
+    partner = env.partner
+
+    async def body():
+        await bring_up(env)
+        env.host.pause = True
+        cells = -(-(1024 + 4) // 64)
+        count = (FLOOR + XOFF) // cells + 8
+        for index in range(count):
+            partner.add(3, packets.roce_sized(QP_OVERRIDE, 1024, psn=index, tags=[(0x8100, 3, 13)]))
+        await wait_partner(env)
+        await ClockCycles(dut.clk, 2000)
+        if not env.model.queues[3].xoff:
+            env.error(f"the model does not hold priority 3 in XOFF at {env.model.queues[3].occupancy} cells")
+        if not any(pfc["times"][3] for _, _, pfc in env.pfc_log):
+            env.error(f"no PFC frame paused priority 3 after {count} frames of {cells} cells for the "
+                      f"overridden QP, XOFF at {FLOOR + XOFF} cells")
+        await env.drain_driven(quiet_cycles=60000)
+        await check_end(env)
+
+    await watchdog(body(), 1000000)
