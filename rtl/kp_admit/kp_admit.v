@@ -47,6 +47,7 @@ module kp_admit (
   localparam N_W = KP_PKT_CELLS_W;
   localparam WIDE_W = CNT_W + 2;
   localparam KEY_W = CNT_W + 9;
+  localparam SUM_W = KEY_W + 2;
   localparam [WIDE_W-1:0] CAP_LIMIT = KP_NUM_CELLS - KP_PREADMIT_MARGIN;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam PORT_LAST = NUM_PORTS - 1;
@@ -118,8 +119,28 @@ module kp_admit (
   reg [CNT_W-1:0] ad_hu_byp_s2;
   reg [CNT_W-1:0] ad_occ_byp_s2;
   reg [CNT_W-1:0] ad_hpu_byp_s2;
-  reg ad_byp_queue_s2;
+  reg [N_W+1:0] ad_split_pre_s2;
+  reg [N_W+1:0] ad_split_byp_s2;
+  reg ad_byp_floor_s2;
+  reg ad_byp_shared_s2;
+  reg ad_byp_hdrm_s2;
+  reg ad_byp_occ_s2;
   reg ad_byp_port_s2;
+
+  // floor full, floor overshoot negative and the shared part r of a charge
+  function [N_W+1:0] floor_split;
+    input [CNT_W-1:0] used;
+    input [CNT_W-1:0] floor;
+    input [CNT_W+1:0] n_less_floor;
+    input [N_W-1:0] n;
+    reg [CNT_W+1:0] over;
+    reg full;
+    begin
+      over = {2'b00, used} + n_less_floor;
+      full = (used >= floor);
+      floor_split = {full, over[CNT_W+1], full ? n : over[CNT_W+1] ? {N_W{1'b0}} : over[N_W-1:0]};
+    end
+  endfunction
 
   // stage 1: queue selection and the terms that do not depend on the counters
   wire [KP_PORT_W-1:0] ad_port_s1 = qc_he_data_s1[KP_HE_PORT_LSB+:KP_PORT_W] & PORT_MASK;
@@ -144,7 +165,6 @@ module kp_admit (
   end
 
   reg [CNT_W-1:0] ad_floor_s2;
-  reg [CNT_W+1:0] ad_n_less_floor_s2;
   reg [WIDE_W-1:0] ad_cap_room_s2;
   reg [KP_ALPHA_W-1:0] ad_alpha_q_s2;
   reg [CNT_W-1:0] ad_headroom_s2;
@@ -160,7 +180,6 @@ module kp_admit (
 
   always @(posedge ad_clk_s2) begin
     ad_floor_s2 <= ad_floor_s1;
-    ad_n_less_floor_s2 <= {{(CNT_W + 2 - N_W) {1'b0}}, ad_n_s1} - {2'b00, ad_floor_s1};
     ad_cap_room_s2 <= CAP_LIMIT - {{(WIDE_W - N_W) {1'b0}}, ad_n_s1};
     ad_alpha_q_s2 <= cs_alpha[ad_sel_s1*KP_ALPHA_W+:KP_ALPHA_W];
     ad_headroom_s2 <= ad_headroom_s1;
@@ -177,10 +196,10 @@ module kp_admit (
   wire signed [KP_ALPHA_W-1:0] ad_alpha_s2 = ad_alpha_q_s2;
 
   // selected queue, with the charge of the operation ahead forwarded
-  wire [CNT_W-1:0] ad_fu_s2 = ad_byp_queue_s2 ? ad_fu_byp_s2 : ad_fu_pre_s2;
-  wire [CNT_W-1:0] ad_su_s2 = ad_byp_queue_s2 ? ad_su_byp_s2 : ad_su_pre_s2;
-  wire [CNT_W-1:0] ad_hu_s2 = ad_byp_queue_s2 ? ad_hu_byp_s2 : ad_hu_pre_s2;
-  wire [CNT_W-1:0] ad_occ_s2 = ad_byp_queue_s2 ? ad_occ_byp_s2 : ad_occ_pre_s2;
+  wire [CNT_W-1:0] ad_fu_s2 = ad_byp_floor_s2 ? ad_fu_byp_s2 : ad_fu_pre_s2;
+  wire [CNT_W-1:0] ad_su_s2 = ad_byp_shared_s2 ? ad_su_byp_s2 : ad_su_pre_s2;
+  wire [CNT_W-1:0] ad_hu_s2 = ad_byp_hdrm_s2 ? ad_hu_byp_s2 : ad_hu_pre_s2;
+  wire [CNT_W-1:0] ad_occ_s2 = ad_byp_occ_s2 ? ad_occ_byp_s2 : ad_occ_pre_s2;
   wire [CNT_W-1:0] ad_hpu_s2 = ad_byp_port_s2 ? ad_hpu_byp_s2 : ad_hpu_pre_s2;
 
   wire ad_xoff_s2 = pf_xoff[ad_sel_s2];
@@ -203,17 +222,15 @@ module kp_admit (
   wire [WIDE_W-1:0] ad_cap_sum_s2 = {2'b00, ad_charged_total} + {2'b00, lk_held_cells};
   wire ad_cap_fail_s2 = (ad_cap_sum_s2 > ad_cap_room_s2);
 
-  // floor part: r = n when the floor is full, else max(fu + n - floor, 0)
-  wire ad_floor_full_s2 = (ad_fu_s2 >= ad_floor_s2);
-  wire [CNT_W+1:0] ad_over_s2 = {2'b00, ad_fu_s2} + ad_n_less_floor_s2;
-  wire ad_over_neg_s2 = ad_over_s2[CNT_W+1];
-  wire [N_W-1:0] ad_r_s2 = ad_floor_full_s2 ? ad_n_s2 :
-      ad_over_neg_s2 ? {N_W{1'b0}} : ad_over_s2[N_W-1:0];
+  // floor part: r = n when the floor is full, else max(fu + n - floor, 0),
+  // formed in stage 1 from both candidates of the floor count
+  wire [N_W+1:0] ad_split_s2 = ad_byp_floor_s2 ? ad_split_byp_s2 : ad_split_pre_s2;
+  wire ad_floor_full_s2 = ad_split_s2[N_W+1];
+  wire ad_over_neg_s2 = ad_split_s2[N_W];
+  wire [N_W-1:0] ad_r_s2 = ad_split_s2[N_W-1:0];
   wire ad_r_zero_s2 = (ad_r_s2 == {N_W{1'b0}});
 
   // shared pool with the dynamic threshold
-  wire [CNT_W:0] ad_free_diff_s2 = {1'b0, cs_shared_pool} - {1'b0, ad_shared_total};
-  wire [CNT_W-1:0] ad_free_s2 = ad_free_diff_s2[CNT_W] ? {CNT_W{1'b0}} : ad_free_diff_s2[CNT_W-1:0];
   wire [KP_ALPHA_W-1:0] ad_alpha_neg_s2 = -ad_alpha_s2;
 
   // The shift is moved from the free count onto the queue's own count, so it
@@ -226,10 +243,27 @@ module kp_admit (
       ((ad_su_wide_s2 + 1'b1) << ad_alpha_neg_s2) - 1'b1 :
       ad_su_wide_s2 >> ad_alpha_s2[KP_ALPHA_W-2:0];
   wire ad_su_full_s2 = !ad_alpha_s2[KP_ALPHA_W-1] && (ad_su_s2 == CNT_MAX);
-  wire ad_below_thr_s2 = !ad_su_full_s2 &&
-      (ad_su_key_s2 < {{(KEY_W - CNT_W) {1'b0}}, ad_free_s2});
-  wire ad_shared_ok_s2 = ad_r_zero_s2 ||
-      (({{(CNT_W - N_W) {1'b0}}, ad_r_s2} <= ad_free_s2) && ad_below_thr_s2);
+
+  // Against free = max(pool - shared_total, 0), key < free is
+  // key + total - pool < 0 and r <= free (r > 0) is r + total - pool - 1 < 0.
+  // Each is the sign of one carry-save sum, so the loop through the shared
+  // total holds a single carry chain.
+  wire [SUM_W-1:0] ad_total_wide_s2 = {{(SUM_W - CNT_W) {1'b0}}, ad_shared_total};
+  wire [SUM_W-1:0] ad_pool_inv_s2 = ~{{(SUM_W - CNT_W) {1'b0}}, cs_shared_pool};
+  wire [SUM_W-1:0] ad_key_wide_s2 = {{(SUM_W - KEY_W) {1'b0}}, ad_su_key_s2};
+  wire [SUM_W-1:0] ad_r_wide_s2 = {{(SUM_W - N_W) {1'b0}}, ad_r_s2};
+  wire [SUM_W-1:0] ad_key_half_s2 = ad_key_wide_s2 ^ ad_total_wide_s2 ^ ad_pool_inv_s2;
+  wire [SUM_W-2:0] ad_key_carry_s2 = (ad_key_wide_s2[SUM_W-2:0] & ad_total_wide_s2[SUM_W-2:0]) |
+      (ad_key_wide_s2[SUM_W-2:0] & ad_pool_inv_s2[SUM_W-2:0]) |
+      (ad_total_wide_s2[SUM_W-2:0] & ad_pool_inv_s2[SUM_W-2:0]);
+  wire [SUM_W-1:0] ad_key_sum_s2 = ad_key_half_s2 + {ad_key_carry_s2, 1'b1};
+  wire [SUM_W-1:0] ad_r_half_s2 = ad_r_wide_s2 ^ ad_total_wide_s2 ^ ad_pool_inv_s2;
+  wire [SUM_W-2:0] ad_r_carry_s2 = (ad_r_wide_s2[SUM_W-2:0] & ad_total_wide_s2[SUM_W-2:0]) |
+      (ad_r_wide_s2[SUM_W-2:0] & ad_pool_inv_s2[SUM_W-2:0]) |
+      (ad_total_wide_s2[SUM_W-2:0] & ad_pool_inv_s2[SUM_W-2:0]);
+  wire [SUM_W-1:0] ad_r_sum_s2 = ad_r_half_s2 + {ad_r_carry_s2, 1'b0};
+  wire ad_below_thr_s2 = !ad_su_full_s2 && ad_key_sum_s2[SUM_W-1];
+  wire ad_shared_ok_s2 = ad_r_zero_s2 || (ad_r_sum_s2[SUM_W-1] && ad_below_thr_s2);
 
   // headroom, against the room left in the port
   wire [CNT_W:0] ad_hdrm_room_s2 = {1'b0, ad_headroom_s2} - {1'b0, ad_hpu_s2};
@@ -448,7 +482,15 @@ module kp_admit (
   wire [CNT_W-1:0] ad_hpu_rel_sel = ad_hpu_s2 - {{(CNT_W - 2) {1'b0}}, ad_rel_hdrm_sel};
   wire [CNT_W-1:0] ad_hpu_chg_sel = ad_hpu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
 
+  wire [CNT_W+1:0] ad_n_less_floor_s1 = {{(CNT_W + 2 - N_W) {1'b0}}, ad_n_s1} - {2'b00, ad_floor_s1};
+  wire [N_W+1:0] ad_split_pre_s1 = floor_split(
+      ad_fu_rel[ad_sel_s1*CNT_W+:CNT_W], ad_floor_s1, ad_n_less_floor_s1, ad_n_s1
+  );
+  wire [N_W+1:0] ad_split_byp_s1 = floor_split(ad_fu_chg, ad_floor_s1, ad_n_less_floor_s1, ad_n_s1);
+
   always @(posedge ad_clk_s2) begin
+    ad_split_pre_s2 <= ad_split_pre_s1;
+    ad_split_byp_s2 <= ad_split_byp_s1;
     ad_fu_pre_s2 <= ad_fu_rel[ad_sel_s1*CNT_W+:CNT_W];
     ad_su_pre_s2 <= ad_su_rel[ad_sel_s1*CNT_W+:CNT_W];
     ad_hu_pre_s2 <= ad_hu_rel[ad_sel_s1*CNT_W+:CNT_W];
@@ -461,13 +503,20 @@ module kp_admit (
     ad_hpu_byp_s2 <= ad_charge_hdrm ? ad_hpu_chg_sel : ad_hpu_rel_sel;
   end
 
+  // the forward select is kept once per counter to limit each one's fan-out
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ad_byp_queue_s2 <= 1'b0;
-      ad_byp_port_s2  <= 1'b0;
+      ad_byp_floor_s2  <= 1'b0;
+      ad_byp_shared_s2 <= 1'b0;
+      ad_byp_hdrm_s2   <= 1'b0;
+      ad_byp_occ_s2    <= 1'b0;
+      ad_byp_port_s2   <= 1'b0;
     end else begin
-      ad_byp_queue_s2 <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
-      ad_byp_port_s2  <= ad_charge_s2 && (ad_port_s2 == ad_port_s1);
+      ad_byp_floor_s2  <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
+      ad_byp_shared_s2 <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
+      ad_byp_hdrm_s2   <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
+      ad_byp_occ_s2    <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
+      ad_byp_port_s2   <= ad_charge_s2 && (ad_port_s2 == ad_port_s1);
     end
   end
 
