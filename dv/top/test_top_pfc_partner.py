@@ -145,6 +145,10 @@ class PfcEnv(DrivenEnv):
         self.sent_quanta = PAUSE_QUANTA
 
     # model events, stamped with the beat that completes the headers
+    def _model_receive(self, record):
+        self.current_record = record
+        super()._model_receive(record)
+
     def _beat(self, port, record, beat):
         if beat == 0:
             self.current_record = record
@@ -384,7 +388,7 @@ def check_delayed_grant(env):
         env.error("no PFC frame granted after a long wait carried the XOFF of priority 4 that arose in the wait")
 
 
-async def check_end(env):
+async def check_end(env, paused=LOSSLESS):
     for prio in range(8):
         for reason in ("POOL", "CAP"):
             seen = await env.read64(regs.drop_stat(prio, reason))
@@ -411,8 +415,9 @@ async def check_end(env):
         env.error("no XOFF crossing was measured")
     env.log.info("PFC frames %d (%d with XOFF), partner pause cycles by priority %s, lapses %d",
                  len(env.pfc_log), xoff_frames, env.partner.paused_cycles, env.partner.lapses)
-    if not env.partner.paused_cycles[3] or not env.partner.paused_cycles[4]:
-        env.error("the partner never paused a lossless priority")
+    for prio in paused:
+        if not env.partner.paused_cycles[prio]:
+            env.error(f"the partner never paused priority {prio}")
     await env.finish(qpns=QPNS, expect_pfc=True)
 
 
@@ -497,6 +502,6 @@ async def override_pauses_received_priority(dut):
             env.error(f"no PFC frame paused priority 3 after {count} frames of {cells} cells for the "
                       f"overridden QP, XOFF at {FLOOR + XOFF} cells")
         await env.drain_driven(quiet_cycles=60000)
-        await check_end(env)
+        await check_end(env, paused=(3,))
 
     await watchdog(body(), 1000000)
