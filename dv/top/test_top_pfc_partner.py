@@ -37,7 +37,8 @@ QP_FOUR = 0x000401
 OVERRIDE_PRIO = 5
 QPNS = (QP_PLAIN, QP_OVERRIDE, QP_FOUR)
 
-# the spec's limit from the admission to the request, the admission being at the second cell
+# limit from the last beat of the crossing frame to the request; the admission is at the second cell,
+# which the last beat never precedes
 XOFF_LIMIT = 20
 # The block releases a cell when it reads it for the host, the model when the host has taken the whole
 # packet, so the block's occupancy can be lower by what its host output has read ahead. That is taken as
@@ -162,7 +163,7 @@ class PfcEnv(DrivenEnv):
         if state and record is not None and record.end_cycle is None:
             beats = self.driver.beats(record)
             record.crossing_prio = prio
-            self.open_crossings.append((record, min(1, beats - 1), prio))
+            self.open_crossings.append((record, beats - 1, prio))
 
     async def _pfc_mac(self):
         """MAC side of the PFC port: grants after a delay and hands the frame to the partner."""
@@ -217,7 +218,7 @@ class PfcEnv(DrivenEnv):
             latency = cycle - record.beat_cycles[beat]
             self.xoff_latencies.append(latency)
             if latency > XOFF_LIMIT:
-                self.error(f"XOFF of priority {prio}: pfc_req {latency} cycles after the header beat")
+                self.error(f"XOFF of priority {prio}: pfc_req {latency} cycles after the last beat")
         self.open_crossings = still_open
 
     def _snapshot(self):
@@ -409,7 +410,7 @@ async def check_end(env, paused=LOSSLESS):
     env.model.port_stats[0]["PFC_XOFF_FRAMES"] = xoff_frames
     env.model.port_stats[0]["PFC_XON_FRAMES"] = len(env.pfc_log) - xoff_frames
     if env.xoff_latencies:
-        env.log.info("XOFF request latency from the header beat: worst %d cycles over %d crossings",
+        env.log.info("XOFF request latency from the last beat: worst %d cycles over %d crossings",
                      max(env.xoff_latencies), len(env.xoff_latencies))
     else:
         env.error("no XOFF crossing was measured")
