@@ -372,8 +372,8 @@ Release
 
 A charged cell is released one at a time. Each release takes the cell from the
 queue's headroom if it holds any, else from its shared pool if it holds any,
-else from its floor. A release happens when the host read of a cell takes
-place, when a cell of a failed frame is returned to the free lists, and when an
+else from its floor. A release happens when a cell is read out of the buffer
+toward the host, when a cell of a failed frame is returned to the free lists, and when an
 admitted frame turns out to hold fewer cells than it was charged (the surplus
 is released after the frame completes). All charges and releases that reach a
 counter in one cycle are summed, so none is lost.
@@ -503,8 +503,12 @@ The order among frames of different queues is otherwise free, and the model
 checks per-queue order and the strict-priority rule only. Each frame is
 delivered whole, without its FCS, with metadata as given under Ports.
 
-Host backpressure stops the output without loss. While the host is stalled,
-frames stay in the buffer and remain charged until their cells are read.
+Host backpressure stops the output without loss. The host output holds up to
+16 cells that have been read out of the buffer ahead of ``host_tready``, and
+those cells are already released. While the host is stalled, the other frames
+stay in the buffer and remain charged until their cells are read, so a queue's
+occupancy can be up to 16 cells below the cells of its frames that the host has
+not yet taken.
 
 PFC generation
 ==============
