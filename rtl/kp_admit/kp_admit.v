@@ -121,6 +121,8 @@ module kp_admit (
   reg [CNT_W-1:0] ad_hpu_byp_s2;
   reg [N_W+1:0] ad_split_pre_s2;
   reg [N_W+1:0] ad_split_byp_s2;
+  reg [KEY_W:0] ad_key_pre_s2;
+  reg [KEY_W:0] ad_key_byp_s2;
   reg ad_byp_floor_s2;
   reg ad_byp_shared_s2;
   reg ad_byp_hdrm_s2;
@@ -139,6 +141,26 @@ module kp_admit (
       over = {2'b00, used} + n_less_floor;
       full = (used >= floor);
       floor_split = {full, over[CNT_W+1], full ? n : over[CNT_W+1] ? {N_W{1'b0}} : over[N_W-1:0]};
+    end
+  endfunction
+
+  // The shift is moved from the free count onto the queue's own count, so it
+  // stays off the loop through the shared total. For alpha >= 0,
+  // su < free << alpha exactly when (su >> alpha) < free, and the 15-bit
+  // saturation only fails su == CNT_MAX. For alpha < 0, su < free >> -alpha
+  // exactly when ((su + 1) << -alpha) - 1 < free. The top bit flags su full.
+  function [KEY_W:0] shared_key;
+    input [CNT_W-1:0] used;
+    input [KP_ALPHA_W-1:0] alpha;
+    reg [KEY_W-1:0] wide;
+    reg [KP_ALPHA_W-1:0] alpha_neg;
+    begin
+      wide = {{(KEY_W - CNT_W) {1'b0}}, used};
+      alpha_neg = -alpha;
+      shared_key = {
+        !alpha[KP_ALPHA_W-1] && (used == CNT_MAX),
+        alpha[KP_ALPHA_W-1] ? ((wide + 1'b1) << alpha_neg) - 1'b1 : wide >> alpha[KP_ALPHA_W-2:0]
+      };
     end
   endfunction
 
@@ -166,7 +188,6 @@ module kp_admit (
 
   reg [CNT_W-1:0] ad_floor_s2;
   reg [WIDE_W-1:0] ad_cap_room_s2;
-  reg [KP_ALPHA_W-1:0] ad_alpha_q_s2;
   reg [CNT_W-1:0] ad_headroom_s2;
   reg ad_lossless_s2;
   wire ad_clk_s2;
@@ -181,7 +202,6 @@ module kp_admit (
   always @(posedge ad_clk_s2) begin
     ad_floor_s2 <= ad_floor_s1;
     ad_cap_room_s2 <= CAP_LIMIT - {{(WIDE_W - N_W) {1'b0}}, ad_n_s1};
-    ad_alpha_q_s2 <= cs_alpha[ad_sel_s1*KP_ALPHA_W+:KP_ALPHA_W];
     ad_headroom_s2 <= ad_headroom_s1;
     ad_lossless_s2 <= cs_lossless_mask[ad_sel_s1];
   end
@@ -193,7 +213,6 @@ module kp_admit (
   wire [N_W-1:0] ad_n_s2 = qc_he_data_s2[KP_HE_CELLS_LSB+:N_W];
   wire [KP_QID_W-1:0] ad_qid_s2 = {ad_port_s2, ad_prio_s2};
   wire [SEL_W-1:0] ad_sel_s2 = ad_qid_s2[SEL_W-1:0];
-  wire signed [KP_ALPHA_W-1:0] ad_alpha_s2 = ad_alpha_q_s2;
 
   // selected queue, with the charge of the operation ahead forwarded
   wire [CNT_W-1:0] ad_fu_s2 = ad_byp_floor_s2 ? ad_fu_byp_s2 : ad_fu_pre_s2;
@@ -231,18 +250,10 @@ module kp_admit (
   wire ad_r_zero_s2 = (ad_r_s2 == {N_W{1'b0}});
 
   // shared pool with the dynamic threshold
-  wire [KP_ALPHA_W-1:0] ad_alpha_neg_s2 = -ad_alpha_s2;
-
-  // The shift is moved from the free count onto the queue's own count, so it
-  // stays off the loop through the shared total. For alpha >= 0,
-  // su < free << alpha exactly when (su >> alpha) < free, and the 15-bit
-  // saturation only fails su == CNT_MAX. For alpha < 0, su < free >> -alpha
-  // exactly when ((su + 1) << -alpha) - 1 < free.
-  wire [KEY_W-1:0] ad_su_wide_s2 = {{(KEY_W - CNT_W) {1'b0}}, ad_su_s2};
-  wire [KEY_W-1:0] ad_su_key_s2 = ad_alpha_s2[KP_ALPHA_W-1] ?
-      ((ad_su_wide_s2 + 1'b1) << ad_alpha_neg_s2) - 1'b1 :
-      ad_su_wide_s2 >> ad_alpha_s2[KP_ALPHA_W-2:0];
-  wire ad_su_full_s2 = !ad_alpha_s2[KP_ALPHA_W-1] && (ad_su_s2 == CNT_MAX);
+  // threshold key of the queue's shared count, formed in stage 1
+  wire [KEY_W:0] ad_key_s2 = ad_byp_shared_s2 ? ad_key_byp_s2 : ad_key_pre_s2;
+  wire [KEY_W-1:0] ad_su_key_s2 = ad_key_s2[KEY_W-1:0];
+  wire ad_su_full_s2 = ad_key_s2[KEY_W];
 
   // Against free = max(pool - shared_total, 0), key < free is
   // key + total - pool < 0 and r <= free (r > 0) is r + total - pool - 1 < 0.
@@ -488,7 +499,14 @@ module kp_admit (
   );
   wire [N_W+1:0] ad_split_byp_s1 = floor_split(ad_fu_chg, ad_floor_s1, ad_n_less_floor_s1, ad_n_s1);
 
+  wire [KP_ALPHA_W-1:0] ad_alpha_s1 = cs_alpha[ad_sel_s1*KP_ALPHA_W+:KP_ALPHA_W];
+  wire [KEY_W:0] ad_key_pre_s1 = shared_key(ad_su_rel[ad_sel_s1*CNT_W+:CNT_W], ad_alpha_s1);
+  wire [KEY_W:0] ad_key_chg_s1 = shared_key(ad_su_chg, ad_alpha_s1);
+  wire [KEY_W:0] ad_key_rel_s1 = shared_key(ad_su_rel_sel, ad_alpha_s1);
+
   always @(posedge ad_clk_s2) begin
+    ad_key_pre_s2 <= ad_key_pre_s1;
+    ad_key_byp_s2 <= ad_charge_shared ? ad_key_chg_s1 : ad_key_rel_s1;
     ad_split_pre_s2 <= ad_split_pre_s1;
     ad_split_byp_s2 <= ad_split_byp_s1;
     ad_fu_pre_s2 <= ad_fu_rel[ad_sel_s1*CNT_W+:CNT_W];
