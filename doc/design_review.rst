@@ -27,35 +27,42 @@ or run that covers the case. A row whose test does not exist yet says so.
      - Four-stage QP pipeline. Every operation is compared with every
        operation from its read until its write completes, including a write in
        its own read cycle, and takes the youngest match.
-     - not yet covered
+     - Unit test ``qpctx_kp1`` and ``qpctx_kp4`` (``back_to_back_charges``)
+       and top-level test ``top_credit_race``.
    * - 2
      - The check stage held the forward mux, subtract, 16 x 16 multiply and
        compare, about 4.2 ns at the slow corner against 3.0 ns.
      - high
      - The ECN mark and the CNP interval test have a stage of their own, with
        the last-CNP time forwarded into it.
-     - not yet covered
+     - ``make synth-admission_kp1`` and ``make synth-admission_kp4``, whose
+       multiply stage figures are in the implementation notes.
    * - 3
      - A QP removed and reinstalled with the same QPN receives the old QP's
        credit returns, which erase the new QP's charge.
      - high
      - The QP generation goes out in the host metadata and comes back with each
        credit return. Mismatches are ignored and counted.
-     - not yet covered
+     - Top-level test ``top_qp_reinstall`` and unit test ``qpctx_kp1``
+       (``remove_and_reinstall``).
    * - 4
      - Dequeue of a one-packet queue in the same cycle as a commit to it leaves
        the queue empty with a tail set, and the committed packet leaks.
      - high
      - Head and tail are updated in one place. The committing packet becomes
        the head and the old tail's descriptor write is dropped.
-     - not yet covered
+     - Unit tests ``link_kp1``, ``link_kp4`` and ``link_kp1_full``, which
+       force the collision, and the bounded proof ``make
+       formal-kp_link-bmc``.
    * - 5
      - A lossless queue fails the dynamic shared check below its XOFF
        threshold and fills headroom with no XOFF sent.
      - high
      - A charge to headroom also enters XOFF. XOFF is left only with no
        headroom cells held and occupancy below XON.
-     - not yet covered
+     - Unit tests ``admit_kp1`` (``headroom_boundary``) and ``pfc_kp1``
+       (``headroom_charge_enters_xoff``), and top-level test
+       ``top_pfc_partner``.
    * - 6
      - The per-port idle clock gate froze PFC refresh and the watchdog on a
        port paused by its own XOFF.
@@ -63,14 +70,17 @@ or run that covers the case. A row whose test does not exist yet says so.
      - Only receive state gates on receive idleness. PFC state stays clocked
        while any priority is in XOFF or drop mode, a timer runs or a request
        is pending.
-     - not yet covered
+     - Unit tests ``pfc_kp1`` and ``pfc_kp4``
+       (``busy_follows_pause_work``). The KP4 partner test with one port
+       stalled while the others idle is not written yet.
    * - 7
      - A zero-payload RoCEv2 frame padded to 64 bytes failed the ICRC and the
        length check.
      - high
      - ICRC coverage ends at the L3 offset plus the IP length minus 4. Padding
        is allowed by the length check.
-     - not yet covered
+     - Unit tests ``icrc_kp1`` and ``icrc_kp4`` (``padding_and_length``)
+       and top-level test ``top_padding``.
    * - 8
      - A port disabled in mid-frame left a charged chain waiting for a verdict
        forever, and the next frame was spliced onto it.
@@ -78,14 +88,17 @@ or run that covers the case. A row whose test does not exist yet says so.
      - Disable ends the frame with an abort flag that forces a failed verdict
        and rollback. A disabled port keeps ``tready`` high and discards whole
        frames.
-     - not yet covered
+     - Unit tests ``ingress_kp4`` (``disable_mid_frame``), ``parser_kp4``
+       and ``icrc_kp4`` (``zero_byte_abort_cells``), and top-level test
+       ``top_kp4_merge`` (``port_disabled_mid_frame``).
    * - 9
      - A reset in mid-frame made the tail of a jumbo frame look like a new good
        frame.
      - high
      - After reset and on enable a port discards up to the next ``tlast``
        unless it saw the frame start, and counts the discard.
-     - not yet covered
+     - Unit tests ``ingress_kp1`` (``reset_mid_frame``,
+       ``enable_mid_frame``) and top-level test ``top_reset``.
    * - 10
      - Rollback pushes into the bank being allocated from and the free list
        cannot refill in time. Cells waiting for rollback were not counted
@@ -93,21 +106,26 @@ or run that covers the case. A row whose test does not exist yet says so.
      - high
      - Unordered free lists with a push bypassing into a pop, allocation from
        ready heads, and held uncharged cells counted against the cap.
-     - not yet covered
+     - Unit tests ``link_kp1_full`` (``test_rollback_heavy``,
+       ``test_one_bank``) and ``admit_kp1`` (``cap_boundary``). The
+       top-level test of rejected lossy packets beside lossless headroom
+       traffic is not written yet.
    * - 11
      - A PFC frame waiting at a MAC that is sending a jumbo cannot be changed
        under AXI4-Stream rules, so a new XOFF waits about 984 cycles in KP4.
      - medium
      - Level request with a grant, and the frame is built from the live pause
        state at the grant. Headroom covers the MAC's current frame.
-     - not yet covered
+     - Unit test ``pfc_kp1`` (``frame_built_at_grant``) and top-level test
+       ``top_pfc_partner``, whose MAC model delays its grant.
    * - 12
      - With the buffer nearly full the only bank with free cells may be the one
        being read for a long run, so steering alone starves the write stage.
      - medium
      - If no other awake bank can take the write, the write takes the read
        bank and the read waits a cycle.
-     - not yet covered
+     - Unit test ``buf_kp1`` (``forced_write_delays_read``,
+       ``single_bank_full_rate``) and top-level test ``top_fill``.
    * - R2-1
      - Banks 0 to 6 are full. The walker reads cell X in bank 7 and frees it in
        the same cycle, a new cell must take bank 7, the read waits, and the
@@ -116,7 +134,8 @@ or run that covers the case. A row whose test does not exist yet says so.
      - high
      - A cell is returned to its free list only in the cycle its bank performs
        the read.
-     - not yet covered
+     - Unit tests ``buf_kp1`` (``forced_write_delays_read``) and
+       ``link_kp1_full`` (``test_one_bank``).
    * - R2-2
      - The buffer charges the FCS cell but the host sees only the length
        without FCS, so a tagged 1,086-byte frame is charged 18 cells and
@@ -124,7 +143,7 @@ or run that covers the case. A row whose test does not exist yet says so.
      - high
      - The host metadata carries the charged cell count, and credit returns
        must give back exactly that count.
-     - not yet covered
+     - Top-level test ``top_credit_cells``.
    * - R2-3
      - With a QP priority override, the packets are charged and paused on the
        overridden priority while the partner keeps sending on the received
@@ -133,7 +152,8 @@ or run that covers the case. A row whose test does not exist yet says so.
      - Buffer accounting, lossless treatment and PFC use the received
        priority, carried in the descriptor for release. The override selects
        only the scheduling queue.
-     - not yet covered
+     - Top-level test ``top_pfc_partner``, whose QP overrides priority 3 to
+       5.
    * - R2-4
      - The headroom rule omitted the partner's frame in progress and covered
        only one lossless priority of a port.
@@ -141,7 +161,8 @@ or run that covers the case. A row whose test does not exist yet says so.
      - The sizing rule in the specification counts two maximum frames and the
        in-flight bytes at worst-case cell packing for every lossless priority
        of the port.
-     - not yet covered
+     - Top-level test ``top_pfc_partner``, whose headroom is set by the
+       rule.
    * - R2-5
      - After a Q-Channel stop, a register access or a credit return cannot
        restart the clock, because ``qactive`` followed only MAC ``tvalid``.
@@ -149,10 +170,12 @@ or run that covers the case. A row whose test does not exist yet says so.
      - ``qactive`` also follows the register and credit-return valid inputs,
        their ready outputs are low while stopped, and a stop is denied while a
        register access is open.
-     - not yet covered
+     - Unit test ``csr_pm_kp1`` (``q_channel_accept_and_exit``), which
+       stops the clock before the valid inputs rise.
    * - R2-6
      - A short frame that a switch tagged after padding arrives at 64 bytes and
        was dropped as a length mismatch.
      - medium
      - Padding is allowed up to 60 bytes plus 4 bytes for each tag.
-     - not yet covered
+     - Unit tests ``icrc_kp1`` and ``icrc_kp4`` (``padding_and_length``)
+       and top-level test ``top_padding``.

@@ -59,16 +59,16 @@ the asynchronous resets, whose tree is built in layout.
 Run                Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                                     (ps)      (ps)       WNS (ps)  TNS (ps)
 =================  =======  =========  ===========  ========  =========  ========  ========
-KP1                151,384  42,494     572,868      8         422        -324      -13,537
-KP4                272,300  73,110     591,898      94        385        -276      -1,813
-Admission, KP1     9,478    1,627      10,192       17        154        -271      -18,069
-Admission, KP4     19,918   3,188      11,728       30        220        -229      -97,123
+KP1                155,298  43,289     573,486      1         477        -195      -32,198
+KP4                267,570  74,328     591,768      10        564        -139      -1,007
+Admission, KP1     10,237   1,872      10,318       29        384        -147      -412
+Admission, KP4     20,145   3,434      11,778       17        527        -24       -24
 =================  =======  =========  ===========  ========  =========  ========  ========
 
 Every row was measured by ``make synth``, and each run has a target of its
 own: ``synth-kp1``, ``synth-kp4``, ``synth-admission_kp1`` and
-``synth-admission_kp4``. The 160 ``fakeram7_2048x39`` and 43
-``fakeregfile_128x64`` macros take 96% of the area of KP1. Setup counts as met
+``synth-admission_kp4``. The ``fakeram7_2048x39`` and ``fakeregfile_128x64``
+macros take most of the area. Setup counts as met
 only where the estimate and the fan-out figure both meet the clock, so the
 target reports it as not met for every run. The estimate keeps little margin
 because the tool spends spare time on area. The fan-out figure shows the paths
@@ -85,16 +85,16 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_csr_pm       17 of 8,461      -324      4 of 25,944      -51
-u_link         252 of 16,338    -172      9 of 32,058      -52
-u_admission    6 of 4,801       -133      14 of 7,947      -276
-u_sched        0 of 3,209       213       0 of 3,249       150
-u_icrc         0 of 2,731       251       0 of 3,942       67
-u_ingress      0 of 2,223       1,436     0 of 5,734       449
-u_pfc          0 of 461         1,120     0 of 1,834       701
-u_parser       0 of 1,259       1,197     0 of 2,024       1,055
-u_buf          0 of 21,524      1,360     0 of 21,568      1,364
-Output ports   0 of 935         1,377     0 of 1,289       1,475
+u_sched        258 of 3,211     -195      0 of 3,251       23
+u_link         222 of 16,933    -158      9 of 33,092      -79
+u_admission    1 of 5,047       -4        11 of 8,195      -139
+u_icrc         0 of 2,734       110       0 of 3,945       98
+u_csr_pm       0 of 8,535       281       0 of 26,018      213
+u_buf          0 of 21,524      908       0 of 21,568      1,449
+u_pfc          0 of 461         1,074     0 of 1,834       446
+u_parser       0 of 1,261       1,176     0 of 2,026       1,199
+u_ingress      0 of 2,227       1,408     0 of 5,771       421
+Output ports   0 of 935         1,559     0 of 1,289       1,534
 =============  ===============  ========  ===============  ========
 
 The worst path of each unit with negative slack follows. Depth counts the
@@ -105,32 +105,23 @@ the unit's instance.
 Unit           Build  Slack   Start                              End                                  Logic
                       (ps)
 =============  =====  ======  =================================  ===================================  ==========================================
-u_csr_pm       KP1    -324    ``u_drop.op_addr_s1[2]``           ``u_drop.last_wr_data_q[63]``        Depth 59. The read-modify-write of the
-                                                                                                      drop counters in ``kp_csr_drop``: the
-                                                                                                      address compare of the write forward, the
-                                                                                                      64-bit select between the forwarded and
-                                                                                                      the read count (65 loads) and the 64-bit
-                                                                                                      increment.
-u_csr_pm       KP4    -51     ``u_drop.u_ram.g_macro.read_q``    ``u_drop.last_wr_data_q[63]``        Depth 54. The same increment, from the
-                                                                                                      hold select of the RAM wrapper's read
-                                                                                                      data (64 loads).
-u_link         KP1    -172    ``g_port[0].u_port.u_pend``        ``u_rel.owed_q[6][14]``              Depth 44. From the pending FIFO read
-                              ``.rd_ptr_q[2]``                                                        pointer through a net of 159 loads and
-                                                                                                      two carry chains (21 full adders) into
-                                                                                                      the add and subtract of ``owed_q`` in
-                                                                                                      ``kp_link_rel``.
-u_link         KP4    -52     ``u_queue.valid_q[31]``            ``u_queue.g_bank[0].u_dram``         Depth 50. Queue state to the descriptor
-                                                                 ``.buf_data_q[3][62]``               write of a bank, through the slot of the
-                                                                                                      write buffer of ``kp_link_dram`` and a
-                                                                                                      select of 122 loads.
-u_admission    KP1    -133    ``u_qpctx.qc_he_s2[4]``            ``u_admit.ad_shared_total[13]``      Depth 49. The header's queue selects that
-                                                                                                      queue's counters (120 loads), then the
-                                                                                                      floor sum, the compare with the free pool
-                                                                                                      and its threshold, the admit decision and
-                                                                                                      the choice between ``ad_st_chg`` and
-                                                                                                      ``ad_st_rel`` (22 full adders).
-u_admission    KP4    -276    ``u_qpctx.qc_he_s2[2]``            ``u_admit.ad_shared_total[14]``      Depth 49. As in KP1, with 32 queues
-                                                                                                      behind the select (126 loads).
+u_sched        KP1    -195    ``u_buf.u_out.bf_side_s3[105]``    ``u_sched.u_fmt.sc_hold_data_s1``    Depth 54. The L3 offset of the first
+                                                                                                      cell, bit 105 of the read sideband,
+                                                                                                      selects the bytes of the CE rewrite,
+                                                                                                      and the checksum update (21 full
+                                                                                                      adders, a fan-out of 41) feeds the
+                                                                                                      held beat in the same stage.
+u_link         KP1    -158    ``u_queue.valid_q[3]``             ``u_queue.g_bank[6].u_dram``         Depth 50. Queue state, through the
+                                                                 ``.fwd_kept_q``                      scheduler's pick, to the forward
+                                                                                                      choice of a bank's descriptor write
+                                                                                                      buffer (a fan-out of 91).
+u_link         KP4    -79     ``u_queue.valid_q[22]``            ``u_queue.g_bank[6].u_dram``         The same path into the descriptor
+                                                                 ``.u_ram.g_macro.read_q``            memory's read enable.
+u_admission    KP4    -139    ``u_qpctx.qc_he_s2[4]``            ``u_ecn.ec_q_high_s3[22]``           The queue's ECN minimum and slope are
+                                                                                                      selected by the queue number in the
+                                                                                                      same stage as the subtract and the
+                                                                                                      first half of the multiply.
+u_admission    KP1    -4      ``u_qpctx.qc_he_s2``               ``u_ecn.ec_q_high_s3``               As in KP4.
 =============  =====  ======  =================================  ===================================  ==========================================
 
 The ten worst paths of each unit, with every cell, are in
@@ -139,28 +130,20 @@ The ten worst paths of each unit, with every cell, are in
 Admission pipeline
 ==================
 
-Alone, the admission pipeline meets the clock by the estimate (17 ps in KP1
-and 30 ps in KP4) and misses it by the fan-out figure (-271 ps and -229 ps).
-Those worst paths start at the ``cs_shared_pool`` port, whose 600 ps budget
-stands in for the register that drives it at the top, and end at
-``u_admit.ad_shared_total``. The worst path between registers is -46 ps in
-KP1, from ``u_qpctx.qc_he_s2`` to ``u_admit.g_queue[0].fu[14]``, and every such
-path meets the clock in KP4.
-
-The multiply stage of ``kp_ecn`` meets the clock in every run. Its worst path
-from the differences runs from ``ec_q_diff_s3`` through the products ``ec_q_prod_s3`` and
-``ec_qp_prod_s3``, their compare with the draw, the mark and the CNP request,
-into the CNP FIFO, which is pushed in the same stage. Its slack is 58 ps alone
-in KP1 (depth 53, to ``u_cnp_fifo.wr_ptr_q[1]``), 203 ps alone in KP4, 131 ps
-in the whole KP1 and 441 ps in the whole KP4.
+Alone, the admission pipeline meets the clock by the estimate (29 ps in KP1
+and 17 ps in KP4) and misses it by the fan-out figure (-147 ps and -24 ps).
+These worst paths run from the bypass flag of the counters selected a cycle
+early, ``u_admit.ad_byp_floor_s2``, to ``u_admit.ad_shared_total``. In the whole
+design the same path meets the clock, and the worst admission path is the
+queue's ECN product given above. The ECN multiply is split over two stages,
+with the two partial products registered between them.
 
 Checks
 ======
 
 Synthesis refuses a combinational loop, and all four runs completed. The only
 latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
-``kp_clock_gate`` (148 in KP1, 289 in KP4), and ``make synth`` fails on any
-other.
+``kp_clock_gate`` (160 in KP1 and 340 in KP4), and ``make synth`` fails on any other.
 
 Not run
 =======
