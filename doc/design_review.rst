@@ -179,3 +179,50 @@ or run that covers the case. A row whose test does not exist yet says so.
      - Padding is allowed up to 60 bytes plus 4 bytes for each tag.
      - Unit tests ``icrc_kp1`` and ``icrc_kp4`` (``padding_and_length``)
        and top-level test ``top_padding``.
+
+Faults found in the RTL
+=======================
+
+The RTL was also read against the specification, and the top-level tests were
+followed cell by cell where they failed. These faults were found and fixed,
+except where the last column says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D-1
+     - ``MAX_FRAME`` of 16,383 bytes lets a frame take 256 cells, which the
+       8-bit charge and cell counts cannot hold, so releases exceed charges.
+     - high
+     - ``MAX_FRAME`` is kept between 64 and 16,320 bytes, and ingress cuts a
+       frame at 255 cells.
+     - Unit tests ``ingress_kp1`` (``max_frame_above_cell_limit``) and
+       ``csr_pm_kp1`` (``access_types``).
+   * - D-2
+     - ``cr_tready`` was high during reset and the cycles after it, so a
+       credit return offered then was lost without a count.
+     - medium
+     - The credit intake holds ready low until the first cycle out of reset.
+     - Unit test ``sched_kp1`` (``credit_ready_after_reset``) and top-level
+       test ``top_reset``.
+   * - D-3
+     - A failed frame's rollback reads links in the bank that new cells fill,
+       whose link write buffer stays full while cells arrive every cycle, so
+       the rollback stalls and error frames at line rate fill the buffer.
+     - high
+     - New cells avoid the bank the rollback reads while another awake bank
+       has a free cell.
+     - Top-level tests ``top_errors`` and ``top_oversize``.
+   * - D-4
+     - A 60-byte non-IP frame is charged 144 cells and its surplus is released
+       one cell per cycle, so such frames faster than one per 143 cycles build
+       up charge.
+     - medium
+     - Not fixed. A release that carries a cell count is needed.
+     - Top-level test ``top_padding``, a known issue.
