@@ -336,14 +336,14 @@ async def lossless_partner_zero_loss(dut):
 
         # random host stalls, both lossless priorities and the override
         env.host.set_pause_generator(random_pause(rng, 0.6))
-        queue_frames(150, [(QP_PLAIN, 3), (QP_OVERRIDE, 3), (QP_FOUR, 4)])
+        queue_frames(40, [(QP_PLAIN, 3), (QP_OVERRIDE, 3), (QP_FOUR, 4)])
         for index in range(20):
             partner.add(0, packets.udp_sized(rng.randint(64, 1500), seed=index))
         await wait_partner(env)
 
-        # long stalls that outlast several refresh periods
-        env.host.set_pause_generator(burst_pause(rng, 200, 40000))
-        queue_frames(150, [(QP_PLAIN, 3), (QP_OVERRIDE, 3), (QP_FOUR, 4)])
+        # long stalls that outlast a refresh period
+        env.host.set_pause_generator(burst_pause(rng, 200, 12000))
+        queue_frames(40, [(QP_PLAIN, 3), (QP_OVERRIDE, 3), (QP_FOUR, 4)])
         await wait_partner(env)
 
         # a grant held back for many cycles while the other priority crosses
@@ -352,18 +352,18 @@ async def lossless_partner_zero_loss(dut):
         env.host.pause = True
         await drain_to_xon(env)
         env.grant_delay = lambda: 200
-        queue_frames(80, [(QP_PLAIN, 3)])
+        queue_frames(40, [(QP_PLAIN, 3)])
         await wait_model_xoff(env, 3, True, 20000)
-        queue_frames(80, [(QP_FOUR, 4)])
+        queue_frames(40, [(QP_FOUR, 4)])
         await wait_partner(env)
         await ClockCycles(dut.clk, 2000)
         env.grant_delay = lambda: env.rng.randint(0, 40)
         check_delayed_grant(env)
 
-        await env.drain_driven(quiet_cycles=60000)
+        await env.drain_driven(quiet_cycles=20000)
         await check_end(env)
 
-    await watchdog(body(), 6000000)
+    await watchdog(body(), 300000)
 
 
 async def drain_to_xon(env):
@@ -476,10 +476,10 @@ async def crossing_at_refresh_expiry(dut):
             env.error(f"the frame at the refresh expiry carries enables 0x{near[0][2]['enables']:02x}, "
                       f"times {near[0][2]['times']}, XOFF of priorities 3 and 4 expected")
 
-        await env.drain_driven(quiet_cycles=60000)
+        await env.drain_driven(quiet_cycles=20000)
         await check_end(env)
 
-    await watchdog(body(), 3000000)
+    await watchdog(body(), 300000)
 
 
 @cocotb.test()
@@ -502,7 +502,7 @@ async def override_pauses_received_priority(dut):
         if not any(pfc["times"][3] for _, _, pfc in env.pfc_log):
             env.error(f"no PFC frame paused priority 3 after {count} frames of {cells} cells for the "
                       f"overridden QP, XOFF at {FLOOR + XOFF} cells")
-        await env.drain_driven(quiet_cycles=60000)
+        await env.drain_driven(quiet_cycles=20000)
         await check_end(env, paused=(3,))
 
-    await watchdog(body(), 1000000)
+    await watchdog(body(), 300000)

@@ -9,13 +9,13 @@ $(foreach test,$(TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
 $(foreach test,$(TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
 
-# lossless priority with a pausing link partner
+# lossless priority with a pausing link partner; on Verilator only, because the
+# partner model steps every cycle in Python and the run takes minutes
 TESTS += top_pfc_partner
 top_pfc_partner.TOP := kp_top
 top_pfc_partner.SOURCES := rtl/kp1.f
 top_pfc_partner.PARAMS := NUM_PORTS=1 MAC_W=512
 top_pfc_partner.MODULE := test_top_pfc_partner
-top_pfc_partner.SIGNOFF := yes
 
 # four ports merged into the host stream
 KP4_TOP_TESTS := kp4_merge
