@@ -499,6 +499,7 @@ arrival order. Queues are served by priority.
   their quanta. A quantum of 0 never serves its priority.
 * In KP4 the four port queues of one priority share the priority's deficit and
   are served round robin.
+
 The order among frames of different queues is otherwise free, and the model
 checks per-queue order and the strict-priority rule only. Each frame is
 delivered whole, without its FCS, with metadata as given under Ports.
