@@ -120,7 +120,7 @@ class AdmissionBench:
         dut.cs_qp_ecn_slope.value = cfg.qp_ecn_slope
         dut.cs_cnp_interval.value = cfg.cnp_interval
 
-    # stimulus helpers
+    # stimulus
     def header(self, port=0, prio=0, roce=0, qpn=0, ecn=0, cells=1, opcode=None, psn=None,
                ipv=1, l3off=14):
         return dict(port=port, prio=prio, roce=roce, qpn=qpn if roce else 0,
