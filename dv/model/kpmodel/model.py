@@ -339,10 +339,11 @@ class KpModel:
         mask = self.write_mask(addr)
         if mask is None:
             return
-        self.regs[addr] = value & mask
+        stored = value & mask
+        if any(addr == regs.port_reg(port, regs.P_MAX_FRAME) for port in range(self.num_ports)):
+            stored = min(max(stored, 64), 16320)
+        self.regs[addr] = stored
         for port in range(self.num_ports):
-            if addr == regs.port_reg(port, regs.P_MAX_FRAME):
-                self.regs[addr] = min(max(value & mask, 64), 16320)
             if addr == regs.port_reg(port, regs.P_CFG):
                 for prio in range(8):
                     if not (value >> (8 + prio)) & 1:
