@@ -370,13 +370,23 @@ queue and reason.
 Release
 -------
 
-A charged cell is released one at a time. Each release takes the cell from the
-queue's headroom if it holds any, else from its shared pool if it holds any,
-else from its floor. A release happens when a cell is read out of the buffer
-toward the host, when a cell of a failed frame is returned to the free lists, and when an
-admitted frame turns out to hold fewer cells than it was charged (the surplus
-is released after the frame completes). All charges and releases that reach a
-counter in one cycle are summed, so none is lost.
+A release of k cells from a queue takes them from its headroom first, then from
+its shared pool, then from its floor: ``h = min(k, hdrm_used)``, then
+``s = min(k - h, shared_used)``, and the rest from the floor. A release of k
+cells is therefore the same as k releases of one cell.
+
+* A cell read out of the buffer toward the host is released in the cycle of its
+  read, one cell at a time.
+* A frame that fails a check after it was admitted has its whole charge
+  released in one operation once its verdict is known. Its cells then count as
+  held until they are returned to the free lists, one per cycle.
+* An admitted frame that holds fewer cells than it was charged (a frame that is
+  not IP is charged ``ceil(MAX_FRAME / 64)``) has the surplus released in one
+  operation when it is appended to its scheduling queue.
+
+In one cycle the releases of a queue are applied before a charge to it, and all
+charges and releases that reach a counter in that cycle are summed, so none is
+lost.
 
 QP context
 ==========
@@ -424,10 +434,26 @@ A rollback whose generation or tag no longer matches is ignored and counted in
 ``UNCH_GEN_MISMATCH``. A rollback larger than the occupancy clamps at zero
 without a counter.
 
-Operations on the QP entries take effect in this order when they arrive in the
-same cycle: header events, rollbacks, credit returns, register commands. Every
-operation sees the complete effect of every operation ordered before it,
-including those still in the pipeline.
+The QP pipeline takes one operation a cycle. Header events go first, but while
+an operation of another kind waits, one cycle in every 16 is reserved for it.
+The reserved cycles go round robin over the kinds that wait: rollbacks, credit
+returns, register commands and the ageing sweep. Every waiting kind is
+therefore served at least once in every 64 cycles, whatever the header events,
+and while ``cr_tvalid`` is held high a credit return is accepted at least once
+in every 64 cycles (outside reset, the QP memory clear and a Q-Channel stop).
+
+A header event that arrives in a reserved cycle, or behind one, waits in a
+four-entry queue in front of the pipeline. At line rate the queue never fills.
+A header event that finds it full is dropped before its QP lookup and counted
+in ``DROP_OVERRUN``, and its frame is rolled back like any dropped frame. Such
+a drop is not counted in ``ADMIT`` or in a drop counter of a queue.
+
+Operations on the QP entries take effect in the order in which they enter the
+pipeline. When they arrive in the same cycle that order is header events,
+rollbacks, credit returns, register commands, except in a reserved cycle, when
+the served operation goes before the header event. Every operation sees the
+complete effect of every operation ordered before it, including those still in
+the pipeline.
 
 ECN marking and CNP requests
 ============================
@@ -458,8 +484,10 @@ requests a CNP when CNP_RECENT is clear or when
 request enters a four-entry FIFO toward ``cnp_t*``. It is counted in
 ``CNP_REQ`` and sets CNP_TIME to now and CNP_RECENT. A request that finds the
 FIFO full is dropped, counted in ``CNP_DROP`` and leaves the entry unchanged. A
-background sweep clears CNP_RECENT in every entry whose interval has passed, at
-least once every 65,536 cycles, so the 13-bit time never wraps into a false
+background sweep clears CNP_RECENT in every entry whose interval has passed. It
+takes one entry every 64 cycles and so visits every entry at least once every
+262,144 cycles, whatever the load. With ``TICK_DIV`` of 64 or more that is
+within 4,097 microseconds, so the 13-bit time never wraps into a false
 suppression. Intervals above 4,095 microseconds are not supported.
 
 Buffer
@@ -672,6 +700,10 @@ the same counter into a holding register. Reading any high word returns the
 holding register, so a low read followed by a high read gives a consistent
 64-bit value.
 
+A register read of any counter returns its data within 16 cycles of the read
+address being accepted, whatever counter events arrive meanwhile, even one in
+every cycle.
+
 Port p's counters are at ``0x2000 + 0x100 * p + 8 * i`` (low word) and
 ``+ 4`` (high word).
 
@@ -710,6 +742,7 @@ i     Name                    Counts
 6     ECC_UNCORRECTABLE       cells with an uncorrectable error
 7     DROP_NO_FREE_CELL       cells dropped with no free cell
 8     STORM                   queues put into drop mode
+9     DROP_OVERRUN            frames dropped because the admission queue was full
 ====  ======================  ===========================================================
 
 Drop counters per queue and reason are at ``0x3000 + 0x20 * qid + 8 * reason``
@@ -742,6 +775,11 @@ register groups are clock gated by their valid or write strobe.
 
 The Q-Channel stops the block for the clock controller.
 
+``qreqn`` may change at any time, because the clock controller is not
+synchronous to ``clk``. It passes through a two-register synchronizer, so the
+block acts on a change of ``qreqn`` at the second or third rising edge of
+``clk`` after it.
+
 * In run (``qreqn`` and ``qacceptn`` high), ``qreqn`` falling requests a stop.
 * The block accepts by driving ``qacceptn`` low when no frame is in flight at
   any port, the buffer is empty, no PFC, CNP or credit operation is pending and
@@ -763,9 +801,9 @@ Where requests meet
 Requests                                       Outcome
 =============================================  =============================================
 two operations on one QP entry in any cycles   each sees all earlier ones, in the order
-                                               header event, rollback, credit return,
-                                               register command for one cycle
-charge and releases on one queue in a cycle    all applied, summed
+                                               they enter the QP pipeline (see QP context)
+charge and releases on one queue in a cycle    all applied, summed, releases before the
+                                               charge
 dequeue of a queue's only packet and a         both take effect, and the new packet is
 commit to that queue in one cycle              delivered next
 a write and a read of one bank in one cycle    the write goes to another awake bank, or
@@ -776,7 +814,8 @@ a register write and a COMMIT                  the write lands in the shadow; it
                                                only after a later COMMIT
 a counter event and a read of that counter     the read returns the value before or after
                                                the event; none is lost
-a credit return and a header event of one QP   header event first
+a credit return and a header event of one QP   header event first, except in a reserved
+                                               cycle of the QP pipeline
 a CNP request and a full FIFO                  request dropped, counted, entry unchanged
 =============================================  =============================================
 

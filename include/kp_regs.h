@@ -204,7 +204,8 @@
 #define KP_GS_ECC_UNCORRECTABLE 6
 #define KP_GS_DROP_NO_FREE_CELL 7
 #define KP_GS_STORM 8
-#define KP_GS_NUM 9
+#define KP_GS_DROP_OVERRUN 9
+#define KP_GS_NUM 10
 
 /* drop counter reason */
 #define KP_DR_POOL 0

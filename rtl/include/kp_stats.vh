@@ -33,6 +33,7 @@ localparam KP_GS_ECC_CORRECTED = 5;
 localparam KP_GS_ECC_UNCORRECTABLE = 6;
 localparam KP_GS_DROP_NO_FREE_CELL = 7;
 localparam KP_GS_STORM = 8;
+localparam KP_GS_DROP_OVERRUN = 9;
 localparam KP_GS_COUNT = 16;
 
 // admission global events
