@@ -36,8 +36,9 @@ localparam KP_GS_STORM = 8;
 localparam KP_GS_DROP_OVERRUN = 9;
 localparam KP_GS_COUNT = 16;
 
-// admission global events
-localparam KP_AD_GEV_W = 4;
+// admission global events, the counters from CR_UNKNOWN_QP on, then DROP_OVERRUN
+localparam KP_AD_GEV_W = 5;
+localparam KP_AD_GEV_OVERRUN = 4;
 
 // interrupt causes
 localparam KP_INT_LOSSLESS_DROP = 0;

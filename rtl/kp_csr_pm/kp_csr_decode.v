@@ -28,7 +28,7 @@ module kp_csr_decode (
   localparam [3:0] GLOBAL_UNUSED = KP_REG_QP_ECN_SLOPE[5:2] + 4'd1;
   localparam [4:0] GLOBAL_LAST = KP_REG_CHARGED[6:2];
   localparam [2:0] QUEUE_UNUSED = 3'd7;
-  localparam [3:0] GSTAT_USED = KP_GS_STORM + 1;
+  localparam [3:0] GSTAT_USED = KP_GS_DROP_OVERRUN + 1;
   localparam [2:0] PORT_COUNT = NUM_PORTS[2:0];
   localparam [5:0] QUEUE_COUNT = NQ[5:0];
 

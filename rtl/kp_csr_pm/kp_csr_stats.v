@@ -25,7 +25,7 @@ module kp_csr_stats (
   // verilator lint_on UNUSEDPARAM
 
   localparam STAT_W = 64;
-  localparam GSTAT_USED = KP_GS_STORM + 1;
+  localparam GSTAT_USED = KP_GS_DROP_OVERRUN + 1;
 
   input wire clk;
   input wire rst_n;
@@ -61,7 +61,13 @@ module kp_csr_stats (
   endgenerate
 
   assign global_inc = {
-    pf_ev_storm, bf_wr_nofree, bf_ev_ecc_uncorr, bf_ev_ecc_corr, ad_gev, sc_ev_host_pkt
+    ad_gev[KP_AD_GEV_OVERRUN],
+    pf_ev_storm,
+    bf_wr_nofree,
+    bf_ev_ecc_uncorr,
+    bf_ev_ecc_corr,
+    ad_gev[KP_AD_GEV_OVERRUN-1:0],
+    sc_ev_host_pkt
   };
 
   // counters

@@ -24,7 +24,7 @@ QP_DATA_LO = 0x064
 QP_DATA_HI = 0x068
 QP_CMD = 0x06C
 TIME_US = 0x070
-GLOBAL_COUNTERS = 9
+GLOBAL_COUNTERS = 10
 PORT_COUNTERS = 16
 REASONS = 4
 
@@ -209,6 +209,10 @@ async def counters_count_their_events(dut):
             for _ in range(count):
                 await bench.pulse(name, 1 << bit)
             expected_global[first + bit] += count
+    # DROP_OVERRUN is the last admission event bit
+    for _ in range(3):
+        await bench.pulse("ad_gev", 1 << 4)
+    expected_global[9] += 3
 
     # all events of a vector in one cycle
     await bench.pulse("ig_ev", (1 << (5 * bench.num_ports)) - 1)
