@@ -224,5 +224,12 @@ except where the last column says otherwise.
        one cell per cycle, so such frames faster than one per 143 cycles build
        up charge.
      - medium
-     - Not fixed. A release that carries a cell count is needed.
-     - Top-level test ``top_padding``, a known issue.
+     - The second release port carries a cell count. A frame's surplus at
+       commit and a failed frame's whole charge at its verdict are each
+       released in one operation, split headroom, shared, floor, and summed
+       with the cycle's other charge and release.
+     - Top-level test ``top_padding``, unit tests ``admit_kp1`` and
+       ``admit_kp4`` (``counted_release_order``,
+       ``counted_release_meets_charge``), ``qpctx_kp1`` and ``qpctx_kp4``
+       (``release_rollback_and_charge_meet``), and ``link_kp1``,
+       ``link_kp4`` and ``link_kp1_full``, which check every counted release.

@@ -217,6 +217,7 @@ module kp_top (
   wire [KP_QID_W-1:0] lk_rel0_qid;
   wire lk_rel1_valid;
   wire [KP_QID_W-1:0] lk_rel1_qid;
+  wire [KP_PKT_CELLS_W-1:0] lk_rel1_cells;
   wire lk_unch_valid;
   wire [KP_UN_W-1:0] lk_unch_data;
   wire [KP_CNT_W-1:0] lk_held_cells;
@@ -379,6 +380,7 @@ module kp_top (
     .lk_rel0_qid(lk_rel0_qid),
     .lk_rel1_valid(lk_rel1_valid),
     .lk_rel1_qid(lk_rel1_qid),
+    .lk_rel1_cells(lk_rel1_cells),
     .lk_held_cells(lk_held_cells),
     .pf_xoff(pf_xoff),
     .pf_drop_mode(pf_drop_mode),
@@ -509,6 +511,7 @@ module kp_top (
     .lk_rel0_qid(lk_rel0_qid),
     .lk_rel1_valid(lk_rel1_valid),
     .lk_rel1_qid(lk_rel1_qid),
+    .lk_rel1_cells(lk_rel1_cells),
     .lk_unch_valid(lk_unch_valid),
     .lk_unch_data(lk_unch_data),
     .qc_unch_ready(qc_unch_ready),

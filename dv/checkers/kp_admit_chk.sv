@@ -3,6 +3,7 @@ module kp_admit_chk #(
     parameter int NQ = 8,
     parameter int CNT_W = 15,
     parameter int N_W = 8,
+    parameter int K_W = 9,
     parameter int QID_W = 5
 ) (
     input logic                       clk,
@@ -10,10 +11,18 @@ module kp_admit_chk #(
     input logic                       ad_charge_s2,
     input logic [          QID_W-1:0] ad_qid_s2,
     input logic [            N_W-1:0] ad_n_s2,
-    input logic                       lk_rel0_valid,
-    input logic [          QID_W-1:0] lk_rel0_qid,
-    input logic                       lk_rel1_valid,
-    input logic [          QID_W-1:0] lk_rel1_qid,
+    input logic                       ad_rel0_valid_q,
+    input logic [          QID_W-1:0] ad_rel0_qid_q,
+    input logic                       ad_rel1_valid_q,
+    input logic [          QID_W-1:0] ad_rel1_qid_q,
+    input logic [            N_W-1:0] ad_rel1_cells_q,
+    input logic [            K_W-1:0] ad_ksel_s2,
+    input logic [          CNT_W-1:0] ad_fu_rel_sel,
+    input logic [          CNT_W-1:0] ad_su_rel_sel,
+    input logic [          CNT_W-1:0] ad_hu_rel_sel,
+    input logic [       NQ*CNT_W-1:0] ad_fu_rel,
+    input logic [       NQ*CNT_W-1:0] ad_su_rel,
+    input logic [       NQ*CNT_W-1:0] ad_hu_rel,
     input logic [       NQ*CNT_W-1:0] ad_floor_used,
     input logic [       NQ*CNT_W-1:0] ad_shared_used,
     input logic [       NQ*CNT_W-1:0] ad_hdrm_used,
@@ -32,7 +41,17 @@ module kp_admit_chk #(
   localparam int PRIOS = 8;
   localparam int CNT_MAX = (1 << CNT_W) - 1;
 
-  // charges minus releases per queue, counted from the ports
+  // cells released from each queue in this cycle
+  int released_q[NQ];
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      released_q[q] = ((ad_rel0_valid_q && (int'(ad_rel0_qid_q) == q)) ? 1 : 0) +
+          ((ad_rel1_valid_q && (int'(ad_rel1_qid_q) == q)) ? int'(ad_rel1_cells_q) : 0);
+    end
+  end
+
+  // cells enqueued minus cells released per queue
   int shadow[NQ];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -41,11 +60,14 @@ module kp_admit_chk #(
     end else begin
       for (int q = 0; q < NQ; q++) begin
         shadow[q] <= shadow[q] + ((ad_charge_s2 && (int'(ad_qid_s2) == q)) ? int'(ad_n_s2) : 0) -
-            ((lk_rel0_valid && (int'(lk_rel0_qid) == q)) ? 1 : 0) -
-            ((lk_rel1_valid && (int'(lk_rel1_qid) == q)) ? 1 : 0);
+            released_q[q];
       end
     end
   end
+
+  // a counted release is never empty
+  a_counted_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) ad_rel1_valid_q |-> ad_rel1_cells_q != '0);
 
   // sums over queues
   int hdrm_sum[NUM_PORTS];
@@ -86,6 +108,14 @@ module kp_admit_chk #(
       (ad_occ_s2 == ad_occ[sel_q*CNT_W+:CNT_W]) &&
       (ad_hpu_s2 == ad_hdrm_port_used[sel_p*CNT_W+:CNT_W]));
 
+  // the release of the selected queue, split apart, matches the queue's own
+  a_sel_release :
+  assert property (@(posedge clk) disable iff (!rst_n) qc_he_valid_s2 |->
+      (int'(ad_ksel_s2) == released_q[sel_q]) &&
+      (ad_fu_rel_sel == ad_fu_rel[sel_q*CNT_W+:CNT_W]) &&
+      (ad_su_rel_sel == ad_su_rel[sel_q*CNT_W+:CNT_W]) &&
+      (ad_hu_rel_sel == ad_hu_rel[sel_q*CNT_W+:CNT_W]));
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_port_headroom :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,8 +127,7 @@ module kp_admit_chk #(
     wire [CNT_W-1:0] su = ad_shared_used[q*CNT_W+:CNT_W];
     wire [CNT_W-1:0] hu = ad_hdrm_used[q*CNT_W+:CNT_W];
     wire [CNT_W-1:0] occ = ad_occ[q*CNT_W+:CNT_W];
-    wire [1:0] released = 2'((lk_rel0_valid && (int'(lk_rel0_qid) == q)) ? 1 : 0) +
-        2'((lk_rel1_valid && (int'(lk_rel1_qid) == q)) ? 1 : 0);
+    wire [K_W-1:0] released = K_W'(released_q[q]);
     wire [N_W-1:0] charged = (ad_charge_s2 && (int'(ad_qid_s2) == q)) ? ad_n_s2 : '0;
 
     // occupancy is the sum of its pools and equals charges minus releases
@@ -124,6 +153,7 @@ bind kp_admit kp_admit_chk #(
     .NQ       (NQ),
     .CNT_W    (CNT_W),
     .N_W      (N_W),
+    .K_W      (K_W),
     .QID_W    (KP_QID_W)
 ) u_chk (
     .clk              (clk),
@@ -131,10 +161,18 @@ bind kp_admit kp_admit_chk #(
     .ad_charge_s2     (ad_charge_s2),
     .ad_qid_s2        (ad_qid_s2),
     .ad_n_s2          (ad_n_s2),
-    .lk_rel0_valid    (lk_rel0_valid),
-    .lk_rel0_qid      (lk_rel0_qid),
-    .lk_rel1_valid    (lk_rel1_valid),
-    .lk_rel1_qid      (lk_rel1_qid),
+    .ad_rel0_valid_q  (ad_rel0_valid_q),
+    .ad_rel0_qid_q    (ad_rel0_qid_q),
+    .ad_rel1_valid_q  (ad_rel1_valid_q),
+    .ad_rel1_qid_q    (ad_rel1_qid_q),
+    .ad_rel1_cells_q  (ad_rel1_cells_q),
+    .ad_ksel_s2       (ad_ksel_s2),
+    .ad_fu_rel_sel    (ad_fu_rel_sel),
+    .ad_su_rel_sel    (ad_su_rel_sel),
+    .ad_hu_rel_sel    (ad_hu_rel_sel),
+    .ad_fu_rel        (ad_fu_rel),
+    .ad_su_rel        (ad_su_rel),
+    .ad_hu_rel        (ad_hu_rel),
     .ad_floor_used    (ad_floor_used),
     .ad_shared_used   (ad_shared_used),
     .ad_hdrm_used     (ad_hdrm_used),

@@ -1,10 +1,15 @@
-module kp_link_rel_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic un_push_valid,
-    input logic un_push_ready,
-    input logic lk_rel1_valid,
-    input logic rl_busy
+module kp_link_rel_chk #(
+    parameter int CC_W = 8
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            rl_add_valid,
+    input logic [CC_W-1:0] rl_add_cells,
+    input logic            un_push_valid,
+    input logic            un_push_ready,
+    input logic            lk_rel1_valid,
+    input logic [CC_W-1:0] lk_rel1_cells,
+    input logic            rl_busy
 );
 
   a_unch_room :
@@ -13,13 +18,26 @@ module kp_link_rel_chk (
   a_busy_release :
   assert property (@(posedge clk) disable iff (!rst_n) lk_rel1_valid |-> rl_busy);
 
+  // a counted release carries at least one cell and leaves one cycle later
+  a_add_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) rl_add_valid |-> rl_add_cells != '0);
+
+  a_release_follows_add :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rl_add_valid |=> lk_rel1_valid && (lk_rel1_cells == $past(rl_add_cells)));
+
 endmodule
 
-bind kp_link_rel kp_link_rel_chk u_chk (
-    .clk(clk),
-    .rst_n(rst_n),
+bind kp_link_rel kp_link_rel_chk #(
+    .CC_W(CC_W)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rl_add_valid (rl_add_valid),
+    .rl_add_cells (rl_add_cells),
     .un_push_valid(un_push_valid),
     .un_push_ready(un_push_ready),
     .lk_rel1_valid(lk_rel1_valid),
-    .rl_busy(rl_busy)
+    .lk_rel1_cells(lk_rel1_cells),
+    .rl_busy      (rl_busy)
 );

@@ -2,7 +2,9 @@ module kp_qpctx_chk #(
     parameter int UN_W = 36,
     parameter int CR_W = 48,
     parameter int IDX_W = 12,
-    parameter int ENTRY_W = 64
+    parameter int ENTRY_W = 64,
+    parameter int OCC_W = 15,
+    parameter int CELLS_W = 16
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -24,8 +26,52 @@ module kp_qpctx_chk #(
     input logic               qc_grant_cr,
     input logic               qc_grant_reg,
     input logic               qc_grant_sweep,
-    input logic [        3:0] qc_sweep_timer
+    input logic [        3:0] qc_sweep_timer,
+    input logic               qc_valid_s2,
+    input logic [        2:0] qc_op_s2,
+    input logic [  IDX_W-1:0] qc_idx_s2,
+    input logic [  OCC_W-1:0] qc_occ_cur_s2,
+    input logic               qc_apply_s2,
+    input logic               qc_install_s2,
+    input logic [CELLS_W-1:0] qc_cells_s2,
+    input logic               ad_admit_s2
 );
+
+  localparam int OCC_MAX = (1 << OCC_W) - 1;
+  localparam logic [2:0] OP_HDR = 3'd0;
+  localparam logic [2:0] OP_UNCH = 3'd1;
+  localparam logic [2:0] OP_CREDIT = 3'd2;
+  localparam logic [2:0] OP_WRITE = 3'd4;
+
+  // QP occupancy as cells charged minus cells returned or rolled back, with
+  // the saturation and the clamp at zero, applied in pipeline order
+  int occ_shadow[1 << IDX_W];
+  int occ_after;
+
+  always_comb begin
+    occ_after = occ_shadow[qc_idx_s2];
+    case (qc_op_s2)
+      OP_HDR: if (qc_apply_s2 && ad_admit_s2) occ_after = occ_after + int'(qc_cells_s2);
+      OP_UNCH, OP_CREDIT: if (qc_apply_s2) occ_after = occ_after - int'(qc_cells_s2);
+      OP_WRITE: if (qc_install_s2) occ_after = 0;
+      default: ;
+    endcase
+    if (occ_after > OCC_MAX) occ_after = OCC_MAX;
+    if (occ_after < 0) occ_after = 0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < (1 << IDX_W); i++) occ_shadow[i] <= 0;
+    end else if (qc_valid_s2) begin
+      occ_shadow[qc_idx_s2] <= occ_after;
+    end
+  end
+
+  // every operation sees the occupancy left by all operations ahead of it
+  a_qp_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qc_valid_s2 |-> int'(qc_occ_cur_s2) == occ_shadow[qc_idx_s2]);
 
   // requests hold until taken
   a_unch_hold :
@@ -81,7 +127,9 @@ bind kp_qpctx kp_qpctx_chk #(
     .UN_W   (KP_UN_W),
     .CR_W   (KP_CR_W),
     .IDX_W  (KP_QP_IDX_W),
-    .ENTRY_W(KP_QP_ENTRY_W)
+    .ENTRY_W(KP_QP_ENTRY_W),
+    .OCC_W  (KP_QE_OCC_W),
+    .CELLS_W(KP_CR_CELLS_W)
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -103,5 +151,13 @@ bind kp_qpctx kp_qpctx_chk #(
     .qc_grant_cr    (qc_grant_cr),
     .qc_grant_reg   (qc_grant_reg),
     .qc_grant_sweep (qc_grant_sweep),
-    .qc_sweep_timer (qc_sweep_timer)
+    .qc_sweep_timer (qc_sweep_timer),
+    .qc_valid_s2    (qc_valid_s2),
+    .qc_op_s2       (qc_op_s2),
+    .qc_idx_s2      (qc_idx_s2),
+    .qc_occ_cur_s2  (qc_occ_cur_s2),
+    .qc_apply_s2    (qc_apply_s2),
+    .qc_install_s2  (qc_install_s2),
+    .qc_cells_s2    (qc_cells_s2),
+    .ad_admit_s2    (ad_admit_s2)
 );

@@ -58,6 +58,7 @@ module kp_link_formal #(
   wire [4:0] lk_rel0_qid;
   wire lk_rel1_valid;
   wire [4:0] lk_rel1_qid;
+  wire [7:0] lk_rel1_cells;
   wire lk_unch_valid;
   wire [35:0] lk_unch_data;
   wire [14:0] lk_held_cells;
@@ -159,6 +160,7 @@ module kp_link_formal #(
       .lk_rel0_qid(lk_rel0_qid),
       .lk_rel1_valid(lk_rel1_valid),
       .lk_rel1_qid(lk_rel1_qid),
+      .lk_rel1_cells(lk_rel1_cells),
       .lk_unch_valid(lk_unch_valid),
       .lk_unch_data(lk_unch_data),
       .qc_unch_ready(in_unch_ready),

@@ -21,6 +21,7 @@ module kp_admission (
     lk_rel0_qid,
     lk_rel1_valid,
     lk_rel1_qid,
+    lk_rel1_cells,
     lk_held_cells,
     pf_xoff,
     pf_drop_mode,
@@ -89,6 +90,7 @@ module kp_admission (
   input wire [KP_QID_W-1:0] lk_rel0_qid;
   input wire lk_rel1_valid;
   input wire [KP_QID_W-1:0] lk_rel1_qid;
+  input wire [KP_PKT_CELLS_W-1:0] lk_rel1_cells;
   input wire [KP_CNT_W-1:0] lk_held_cells;
   input wire [NQ-1:0] pf_xoff;
   input wire [NQ-1:0] pf_drop_mode;
@@ -201,6 +203,7 @@ module kp_admission (
       .lk_rel0_qid(lk_rel0_qid),
       .lk_rel1_valid(lk_rel1_valid),
       .lk_rel1_qid(lk_rel1_qid),
+      .lk_rel1_cells(lk_rel1_cells),
       .lk_held_cells(lk_held_cells),
       .pf_xoff(pf_xoff),
       .pf_drop_mode(pf_drop_mode),

@@ -11,6 +11,7 @@ module kp_admit (
     lk_rel0_qid,
     lk_rel1_valid,
     lk_rel1_qid,
+    lk_rel1_cells,
     lk_held_cells,
     pf_xoff,
     pf_drop_mode,
@@ -45,6 +46,8 @@ module kp_admit (
   localparam NQ = NUM_PORTS * KP_PRIOS;
   localparam CNT_W = KP_CNT_W;
   localparam N_W = KP_PKT_CELLS_W;
+  localparam K_W = N_W + 1;
+  localparam SPLIT_W = 2 * N_W;
   localparam WIDE_W = CNT_W + 2;
   localparam KEY_W = CNT_W + 9;
   localparam SUM_W = KEY_W + 2;
@@ -69,6 +72,7 @@ module kp_admit (
   input wire [KP_QID_W-1:0] lk_rel0_qid;
   input wire lk_rel1_valid;
   input wire [KP_QID_W-1:0] lk_rel1_qid;
+  input wire [N_W-1:0] lk_rel1_cells;
   input wire [CNT_W-1:0] lk_held_cells;
   input wire [NQ-1:0] pf_xoff;
   input wire [NQ-1:0] pf_drop_mode;
@@ -119,8 +123,9 @@ module kp_admit (
   reg [CNT_W-1:0] ad_hu_byp_s2;
   reg [CNT_W-1:0] ad_occ_byp_s2;
   reg [CNT_W-1:0] ad_hpu_byp_s2;
-  reg [N_W+1:0] ad_split_pre_s2;
-  reg [N_W+1:0] ad_split_byp_s2;
+  reg [SPLIT_W-1:0] ad_split_pre_s2;
+  reg [SPLIT_W-1:0] ad_split_byp_s2;
+  reg [K_W-1:0] ad_ksel_s2;
   reg [KEY_W:0] ad_key_pre_s2;
   reg [KEY_W:0] ad_key_byp_s2;
   reg ad_byp_floor_s2;
@@ -129,18 +134,56 @@ module kp_admit (
   reg ad_byp_occ_s2;
   reg ad_byp_port_s2;
 
-  // floor full, floor overshoot negative and the shared part r of a charge
-  function [N_W+1:0] floor_split;
+  // floor part f and shared part r of a charge
+  function [SPLIT_W-1:0] floor_split;
     input [CNT_W-1:0] used;
     input [CNT_W-1:0] floor;
     input [CNT_W+1:0] n_less_floor;
     input [N_W-1:0] n;
     reg [CNT_W+1:0] over;
     reg full;
+    reg [N_W-1:0] r;
     begin
       over = {2'b00, used} + n_less_floor;
       full = (used >= floor);
-      floor_split = {full, over[CNT_W+1], full ? n : over[CNT_W+1] ? {N_W{1'b0}} : over[N_W-1:0]};
+      r = full ? n : over[CNT_W+1] ? {N_W{1'b0}} : over[N_W-1:0];
+      floor_split = {n - r, r};
+    end
+  endfunction
+
+  // A release of k cells taken from headroom, then shared, then floor.
+  // Returns the three released counts and the cells taken from headroom and
+  // from the shared pool. Both sums of the counts and k are formed side by
+  // side, so only one carry chain precedes the selects.
+  localparam REL_W = 3 * CNT_W + 2 * K_W;
+
+  function [REL_W-1:0] release_split;
+    input [CNT_W-1:0] fu;
+    input [CNT_W-1:0] su;
+    input [CNT_W-1:0] hu;
+    input [K_W-1:0] k;
+    reg [CNT_W:0] h_left;
+    reg [CNT_W+1:0] hs_left;
+    reg h_short;
+    reg hs_short;
+    reg [K_W-1:0] s_need;
+    reg [CNT_W-1:0] fu_rel;
+    reg [CNT_W-1:0] su_rel;
+    reg [CNT_W-1:0] hu_rel;
+    reg [K_W-1:0] take_h;
+    reg [K_W-1:0] take_s;
+    begin
+      h_left = {1'b0, hu} - {{(CNT_W + 1 - K_W) {1'b0}}, k};
+      hs_left = {2'b00, hu} + {2'b00, su} - {{(CNT_W + 2 - K_W) {1'b0}}, k};
+      h_short = h_left[CNT_W];
+      hs_short = hs_left[CNT_W+1];
+      s_need = k - hu[K_W-1:0];
+      hu_rel = h_short ? {CNT_W{1'b0}} : h_left[CNT_W-1:0];
+      su_rel = !h_short ? su : hs_short ? {CNT_W{1'b0}} : hs_left[CNT_W-1:0];
+      fu_rel = !hs_short ? fu : fu + hs_left[CNT_W-1:0];
+      take_h = h_short ? hu[K_W-1:0] : k;
+      take_s = !h_short ? {K_W{1'b0}} : hs_short ? su[K_W-1:0] : s_need;
+      release_split = {take_s, take_h, hu_rel, su_rel, fu_rel};
     end
   endfunction
 
@@ -186,7 +229,6 @@ module kp_admit (
     end
   end
 
-  reg [CNT_W-1:0] ad_floor_s2;
   reg [WIDE_W-1:0] ad_cap_room_s2;
   reg [CNT_W-1:0] ad_headroom_s2;
   reg ad_lossless_s2;
@@ -200,7 +242,6 @@ module kp_admit (
   );
 
   always @(posedge ad_clk_s2) begin
-    ad_floor_s2 <= ad_floor_s1;
     ad_cap_room_s2 <= CAP_LIMIT - {{(WIDE_W - N_W) {1'b0}}, ad_n_s1};
     ad_headroom_s2 <= ad_headroom_s1;
     ad_lossless_s2 <= cs_lossless_mask[ad_sel_s1];
@@ -226,16 +267,45 @@ module kp_admit (
 
   assign ad_qdepth_s2 = ad_occ_s2;
 
-  // releases of the selected queue in this cycle
-  wire ad_hit0_s2 = lk_rel0_valid && (lk_rel0_qid == ad_qid_s2);
-  wire ad_hit1_s2 = lk_rel1_valid && (lk_rel1_qid == ad_qid_s2);
-  wire [1:0] ad_count_s2 = {1'b0, ad_hit0_s2} + {1'b0, ad_hit1_s2};
-  wire [1:0] ad_take_h_s2 = !(|ad_hu_s2) ? 2'd0 :
-      ((ad_count_s2 == 2'd2) && !(|ad_hu_s2[CNT_W-1:1])) ? 2'd1 : ad_count_s2;
-  wire [1:0] ad_left_s_s2 = ad_count_s2 - ad_take_h_s2;
-  wire [1:0] ad_take_s_s2 = !(|ad_su_s2) ? 2'd0 :
-      ((ad_left_s_s2 == 2'd2) && !(|ad_su_s2[CNT_W-1:1])) ? 2'd1 : ad_left_s_s2;
-  wire [1:0] ad_take_f_s2 = ad_left_s_s2 - ad_take_s_s2;
+  // releases are registered on entry and applied in the next cycle
+  reg ad_rel0_valid_q;
+  reg [KP_QID_W-1:0] ad_rel0_qid_q;
+  reg ad_rel1_valid_q;
+  reg [KP_QID_W-1:0] ad_rel1_qid_q;
+  reg [N_W-1:0] ad_rel1_cells_q;
+  reg [K_W-1:0] ad_rel1_plus_q;
+  reg [K_W-1:0] ad_rel_total_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_rel0_valid_q <= 1'b0;
+      ad_rel0_qid_q   <= {KP_QID_W{1'b0}};
+      ad_rel1_valid_q <= 1'b0;
+      ad_rel1_qid_q   <= {KP_QID_W{1'b0}};
+      ad_rel1_cells_q <= {N_W{1'b0}};
+      ad_rel1_plus_q  <= {K_W{1'b0}};
+      ad_rel_total_q  <= {K_W{1'b0}};
+    end else begin
+      ad_rel0_valid_q <= lk_rel0_valid;
+      ad_rel0_qid_q   <= lk_rel0_qid;
+      ad_rel1_valid_q <= lk_rel1_valid;
+      ad_rel1_qid_q   <= lk_rel1_qid;
+      ad_rel1_cells_q <= lk_rel1_cells;
+      ad_rel1_plus_q  <= {1'b0, lk_rel1_cells} + 1'b1;
+      ad_rel_total_q  <= (lk_rel1_valid ? {1'b0, lk_rel1_cells} : {K_W{1'b0}}) +
+          {{(K_W - 1) {1'b0}}, lk_rel0_valid};
+    end
+  end
+
+  // release of the selected queue in this cycle, split from its own counters
+  // the takes of the selected queue are summed from the queue itself
+  // verilator lint_off UNUSEDSIGNAL
+  wire [REL_W-1:0] ad_rel_sel_s2 = release_split(ad_fu_s2, ad_su_s2, ad_hu_s2, ad_ksel_s2);
+  // verilator lint_on UNUSEDSIGNAL
+  wire [CNT_W-1:0] ad_fu_rel_sel = ad_rel_sel_s2[0+:CNT_W];
+  wire [CNT_W-1:0] ad_su_rel_sel = ad_rel_sel_s2[CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_hu_rel_sel = ad_rel_sel_s2[2*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] ad_occ_rel_sel = ad_occ_s2 - {{(CNT_W - K_W) {1'b0}}, ad_ksel_s2};
 
   // cap, against the room left for this charge
   wire [WIDE_W-1:0] ad_cap_sum_s2 = {2'b00, ad_charged_total} + {2'b00, lk_held_cells};
@@ -243,9 +313,8 @@ module kp_admit (
 
   // floor part: r = n when the floor is full, else max(fu + n - floor, 0),
   // formed in stage 1 from both candidates of the floor count
-  wire [N_W+1:0] ad_split_s2 = ad_byp_floor_s2 ? ad_split_byp_s2 : ad_split_pre_s2;
-  wire ad_floor_full_s2 = ad_split_s2[N_W+1];
-  wire ad_over_neg_s2 = ad_split_s2[N_W];
+  wire [SPLIT_W-1:0] ad_split_s2 = ad_byp_floor_s2 ? ad_split_byp_s2 : ad_split_pre_s2;
+  wire [N_W-1:0] ad_f_s2 = ad_split_s2[N_W+:N_W];
   wire [N_W-1:0] ad_r_s2 = ad_split_s2[N_W-1:0];
   wire ad_r_zero_s2 = (ad_r_s2 == {N_W{1'b0}});
 
@@ -329,25 +398,16 @@ module kp_admit (
   // charge and release per queue, summed in one update
   // the released value and the charged value are both formed ahead of the
   // decision, which then only selects between them
-  reg [1:0] ad_rel_hdrm_port[0:NUM_PORTS-1];
-  reg [1:0] ad_rel_shared_all;
-  wire [1:0] ad_rel_count = {1'b0, lk_rel0_valid} + {1'b0, lk_rel1_valid};
   wire ad_charge_shared = ad_charge_s2 && !ad_to_hdrm;
   wire ad_charge_hdrm = ad_charge_s2 && ad_to_hdrm;
 
-  wire [1:0] ad_rel_h[0:NQ-1];
-  wire [1:0] ad_rel_s[0:NQ-1];
+  wire [K_W-1:0] ad_rel_h1[0:NQ-1];
+  wire [K_W-1:0] ad_rel_s1[0:NQ-1];
+  wire ad_rel_h0[0:NQ-1];
+  wire ad_rel_s0[0:NQ-1];
 
   // charged values of the selected queue, from its released values
-  // a floor that fills ends exactly at the floor, so that sum needs no f
-  wire [CNT_W-1:0] ad_fu_rel_sel = ad_fu_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_f_s2};
-  wire [CNT_W-1:0] ad_su_rel_sel = ad_su_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_s_s2};
-  wire [CNT_W-1:0] ad_hu_rel_sel = ad_hu_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_h_s2};
-  wire [CNT_W-1:0] ad_occ_rel_sel = ad_occ_s2 - {{(CNT_W - 2) {1'b0}}, ad_count_s2};
-  wire [CNT_W-1:0] ad_fu_plus_n = ad_fu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
-  wire [CNT_W-1:0] ad_floor_less = ad_floor_s2 - {{(CNT_W - 2) {1'b0}}, ad_take_f_s2};
-  wire [CNT_W-1:0] ad_fu_chg = ad_floor_full_s2 ? ad_fu_rel_sel :
-      ad_over_neg_s2 ? ad_fu_plus_n : ad_floor_less;
+  wire [CNT_W-1:0] ad_fu_chg = ad_fu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_f_s2};
   wire [CNT_W-1:0] ad_su_chg = ad_su_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
   wire [CNT_W-1:0] ad_hu_chg = ad_hu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
   wire [CNT_W-1:0] ad_occ_chg = ad_occ_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
@@ -355,34 +415,32 @@ module kp_admit (
   genvar q;
   generate
     for (q = 0; q < NQ; q = q + 1) begin : g_queue
-      wire hit0 = lk_rel0_valid && (lk_rel0_qid == q);
-      wire hit1 = lk_rel1_valid && (lk_rel1_qid == q);
-      wire [1:0] count = {1'b0, hit0} + {1'b0, hit1};
+      wire hit0 = ad_rel0_valid_q && (ad_rel0_qid_q == q);
+      wire hit1 = ad_rel1_valid_q && (ad_rel1_qid_q == q);
+      wire [K_W-1:0] count = hit1 ? (hit0 ? ad_rel1_plus_q : {1'b0, ad_rel1_cells_q}) :
+          {{(K_W - 1) {1'b0}}, hit0};
       wire mine = (ad_qid_s2 == q);
       reg [CNT_W-1:0] fu;
       reg [CNT_W-1:0] su;
       reg [CNT_W-1:0] hu;
       reg [CNT_W-1:0] occ;
       wire hu_nz = |hu;
-      wire hu_many = |hu[CNT_W-1:1];
-      wire su_nz = |su;
-      wire su_many = |su[CNT_W-1:1];
 
-      // headroom first, then shared, then floor
-      wire [1:0] take_h = !hu_nz ? 2'd0 : ((count == 2'd2) && !hu_many) ? 2'd1 : count;
-      wire [1:0] left_s = count - take_h;
-      wire [1:0] take_s = !su_nz ? 2'd0 : ((left_s == 2'd2) && !su_many) ? 2'd1 : left_s;
-      wire [1:0] take_f = left_s - take_s;
-
-      wire [CNT_W-1:0] fu_rel = fu - {{(CNT_W - 2) {1'b0}}, take_f};
-      wire [CNT_W-1:0] su_rel = su - {{(CNT_W - 2) {1'b0}}, take_s};
-      wire [CNT_W-1:0] hu_rel = hu - {{(CNT_W - 2) {1'b0}}, take_h};
-      wire [CNT_W-1:0] occ_rel = occ - {{(CNT_W - 2) {1'b0}}, count};
+      wire [REL_W-1:0] split = release_split(fu, su, hu, count);
+      wire [CNT_W-1:0] fu_rel = split[0+:CNT_W];
+      wire [CNT_W-1:0] su_rel = split[CNT_W+:CNT_W];
+      wire [CNT_W-1:0] hu_rel = split[2*CNT_W+:CNT_W];
+      wire [K_W-1:0] take_h = split[3*CNT_W+:K_W];
+      wire [K_W-1:0] take_s = split[3*CNT_W+K_W+:K_W];
+      wire [CNT_W-1:0] occ_rel = occ - {{(CNT_W - K_W) {1'b0}}, count};
       wire touch = hit0 || hit1 || (mine && ad_charge_s2);
       wire gclk;
 
-      assign ad_rel_h[q] = take_h;
-      assign ad_rel_s[q] = take_s;
+      // the counted release and a lone single release are summed apart
+      assign ad_rel_h1[q] = hit1 ? take_h : {K_W{1'b0}};
+      assign ad_rel_s1[q] = hit1 ? take_s : {K_W{1'b0}};
+      assign ad_rel_h0[q] = hit0 && !hit1 && take_h[0];
+      assign ad_rel_s0[q] = hit0 && !hit1 && take_s[0];
       assign ad_fu_rel[q*CNT_W+:CNT_W] = fu_rel;
       assign ad_su_rel[q*CNT_W+:CNT_W] = su_rel;
       assign ad_hu_rel[q*CNT_W+:CNT_W] = hu_rel;
@@ -419,17 +477,26 @@ module kp_admit (
   endgenerate
 
   // port and global sums of released cells
+  // only the queues of the two releases take cells, so each sum is an OR
+  reg [K_W-1:0] ad_rel_hdrm1_port[0:NUM_PORTS-1];
+  reg ad_rel_hdrm0_port[0:NUM_PORTS-1];
+  reg [K_W-1:0] ad_rel_shared1;
+  reg ad_rel_shared0;
   integer i;
   integer p;
 
   always @(*) begin
-    ad_rel_shared_all = 2'd0;
+    ad_rel_shared1 = {K_W{1'b0}};
+    ad_rel_shared0 = 1'b0;
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      ad_rel_hdrm_port[p] = 2'd0;
+      ad_rel_hdrm1_port[p] = {K_W{1'b0}};
+      ad_rel_hdrm0_port[p] = 1'b0;
     end
     for (i = 0; i < NQ; i = i + 1) begin
-      ad_rel_shared_all = ad_rel_shared_all + ad_rel_s[i];
-      ad_rel_hdrm_port[i/KP_PRIOS] = ad_rel_hdrm_port[i/KP_PRIOS] + ad_rel_h[i];
+      ad_rel_shared1 = ad_rel_shared1 | ad_rel_s1[i];
+      ad_rel_shared0 = ad_rel_shared0 | ad_rel_s0[i];
+      ad_rel_hdrm1_port[i/KP_PRIOS] = ad_rel_hdrm1_port[i/KP_PRIOS] | ad_rel_h1[i];
+      ad_rel_hdrm0_port[i/KP_PRIOS] = ad_rel_hdrm0_port[i/KP_PRIOS] | ad_rel_h0[i];
     end
   end
 
@@ -438,7 +505,8 @@ module kp_admit (
     for (pt = 0; pt < NUM_PORTS; pt = pt + 1) begin : g_port
       wire mine = (ad_port_s2 == pt);
       reg [CNT_W-1:0] hpu;
-      wire [CNT_W-1:0] hpu_rel = hpu - {{(CNT_W - 2) {1'b0}}, ad_rel_hdrm_port[pt]};
+      wire [CNT_W-1:0] hpu_rel = hpu - {{(CNT_W - K_W) {1'b0}}, ad_rel_hdrm1_port[pt]} -
+          {{(CNT_W - 1) {1'b0}}, ad_rel_hdrm0_port[pt]};
       wire [CNT_W-1:0] hpu_chg = hpu_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
 
       always @(posedge clk or negedge rst_n) begin
@@ -454,9 +522,10 @@ module kp_admit (
     end
   endgenerate
 
-  wire [CNT_W-1:0] ad_st_rel = ad_shared_total - {{(CNT_W - 2) {1'b0}}, ad_rel_shared_all};
+  wire [CNT_W-1:0] ad_st_rel = ad_shared_total - {{(CNT_W - K_W) {1'b0}}, ad_rel_shared1} -
+      {{(CNT_W - 1) {1'b0}}, ad_rel_shared0};
   wire [CNT_W-1:0] ad_st_chg = ad_st_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
-  wire [CNT_W-1:0] ad_ct_rel = ad_charged_total - {{(CNT_W - 2) {1'b0}}, ad_rel_count};
+  wire [CNT_W-1:0] ad_ct_rel = ad_charged_total - {{(CNT_W - K_W) {1'b0}}, ad_rel_total_q};
   wire [CNT_W-1:0] ad_ct_chg = ad_ct_rel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
 
   always @(posedge clk or negedge rst_n) begin
@@ -475,36 +544,47 @@ module kp_admit (
   // stage 2 operation charges the same queue or port, its charged values
   // are kept beside them and chosen in stage 2
   reg [CNT_W-1:0] ad_hpu_pre_s1;
-  reg [1:0] ad_rel_hdrm_sel;
+  reg [K_W-1:0] ad_rel_hdrm1_sel;
+  reg ad_rel_hdrm0_sel;
 
   always @(*) begin
     ad_hpu_pre_s1 = {CNT_W{1'b0}};
-    ad_rel_hdrm_sel = 2'd0;
+    ad_rel_hdrm1_sel = {K_W{1'b0}};
+    ad_rel_hdrm0_sel = 1'b0;
     for (ps = 0; ps < NUM_PORTS; ps = ps + 1) begin
       if (ad_port_s1 == ps[KP_PORT_W-1:0]) begin
         ad_hpu_pre_s1 = ad_hpu_rel[ps*CNT_W+:CNT_W];
       end
       if (ad_port_s2 == ps[KP_PORT_W-1:0]) begin
-        ad_rel_hdrm_sel = ad_rel_hdrm_port[ps];
+        ad_rel_hdrm1_sel = ad_rel_hdrm1_port[ps];
+        ad_rel_hdrm0_sel = ad_rel_hdrm0_port[ps];
       end
     end
   end
 
-  wire [CNT_W-1:0] ad_hpu_rel_sel = ad_hpu_s2 - {{(CNT_W - 2) {1'b0}}, ad_rel_hdrm_sel};
+  wire [CNT_W-1:0] ad_hpu_rel_sel = ad_hpu_s2 - {{(CNT_W - K_W) {1'b0}}, ad_rel_hdrm1_sel} -
+      {{(CNT_W - 1) {1'b0}}, ad_rel_hdrm0_sel};
   wire [CNT_W-1:0] ad_hpu_chg_sel = ad_hpu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
 
   wire [CNT_W+1:0] ad_n_less_floor_s1 = {{(CNT_W + 2 - N_W) {1'b0}}, ad_n_s1} - {2'b00, ad_floor_s1};
-  wire [N_W+1:0] ad_split_pre_s1 = floor_split(
+  wire [SPLIT_W-1:0] ad_split_pre_s1 = floor_split(
       ad_fu_rel[ad_sel_s1*CNT_W+:CNT_W], ad_floor_s1, ad_n_less_floor_s1, ad_n_s1
   );
-  wire [N_W+1:0] ad_split_byp_s1 = floor_split(ad_fu_chg, ad_floor_s1, ad_n_less_floor_s1, ad_n_s1);
+  wire [SPLIT_W-1:0] ad_split_byp_s1 = floor_split(ad_fu_chg, ad_floor_s1, ad_n_less_floor_s1, ad_n_s1);
 
   wire [KP_ALPHA_W-1:0] ad_alpha_s1 = cs_alpha[ad_sel_s1*KP_ALPHA_W+:KP_ALPHA_W];
   wire [KEY_W:0] ad_key_pre_s1 = shared_key(ad_su_rel[ad_sel_s1*CNT_W+:CNT_W], ad_alpha_s1);
   wire [KEY_W:0] ad_key_chg_s1 = shared_key(ad_su_chg, ad_alpha_s1);
   wire [KEY_W:0] ad_key_rel_s1 = shared_key(ad_su_rel_sel, ad_alpha_s1);
 
+  // releases arriving now are applied in the cycle this operation is in stage 2
+  wire ad_next_hit0_s1 = lk_rel0_valid && (lk_rel0_qid == ad_qid_s1);
+  wire ad_next_hit1_s1 = lk_rel1_valid && (lk_rel1_qid == ad_qid_s1);
+  wire [K_W-1:0] ad_ksel_s1 = (ad_next_hit1_s1 ? {1'b0, lk_rel1_cells} : {K_W{1'b0}}) +
+      {{(K_W - 1) {1'b0}}, ad_next_hit0_s1};
+
   always @(posedge ad_clk_s2) begin
+    ad_ksel_s2 <= ad_ksel_s1;
     ad_key_pre_s2 <= ad_key_pre_s1;
     ad_key_byp_s2 <= ad_charge_shared ? ad_key_chg_s1 : ad_key_rel_s1;
     ad_split_pre_s2 <= ad_split_pre_s1;

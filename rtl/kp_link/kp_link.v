@@ -41,6 +41,7 @@ module kp_link (
     lk_rel0_qid,
     lk_rel1_valid,
     lk_rel1_qid,
+    lk_rel1_cells,
     lk_unch_valid,
     lk_unch_data,
     qc_unch_ready,
@@ -124,6 +125,7 @@ module kp_link (
   output wire [KP_QID_W-1:0] lk_rel0_qid;
   output wire lk_rel1_valid;
   output wire [KP_QID_W-1:0] lk_rel1_qid;
+  output wire [CC_W-1:0] lk_rel1_cells;
   output wire lk_unch_valid;
   output wire [KP_UN_W-1:0] lk_unch_data;
   input wire qc_unch_ready;
@@ -402,9 +404,7 @@ module kp_link (
   assign unch_data[KP_UN_GEN_LSB+:KP_QP_GEN_W] = rs_gen;
   assign unch_data[KP_UN_CELLS_LSB+:CC_W] = rs_charge;
 
-  kp_link_rel #(
-      .NUM_PORTS(NUM_PORTS)
-  ) u_rel (
+  kp_link_rel u_rel (
       .clk(clk),
       .rst_n(rst_n),
       .rl_add_valid(res_valid && (rs_release != {CC_W{1'b0}})),
@@ -415,6 +415,7 @@ module kp_link (
       .un_push_data(unch_data),
       .lk_rel1_valid(lk_rel1_valid),
       .lk_rel1_qid(lk_rel1_qid),
+      .lk_rel1_cells(lk_rel1_cells),
       .lk_unch_valid(lk_unch_valid),
       .lk_unch_data(lk_unch_data),
       .qc_unch_ready(qc_unch_ready),

@@ -9,13 +9,13 @@ module kp_link_rel (
     un_push_data,
     lk_rel1_valid,
     lk_rel1_qid,
+    lk_rel1_cells,
     lk_unch_valid,
     lk_unch_data,
     qc_unch_ready,
     rl_busy
 );
 
-  parameter NUM_PORTS = 1;
   parameter UNCH_DEPTH = 4;
 
   // verilator lint_off UNUSEDPARAM
@@ -23,7 +23,6 @@ module kp_link_rel (
   `include "kp_records.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam NQ = NUM_PORTS * KP_PRIOS;
   localparam CC_W = KP_PKT_CELLS_W;
 
   input wire clk;
@@ -36,73 +35,27 @@ module kp_link_rel (
   input wire [KP_UN_W-1:0] un_push_data;
   output wire lk_rel1_valid;
   output wire [KP_QID_W-1:0] lk_rel1_qid;
+  output wire [CC_W-1:0] lk_rel1_cells;
   output wire lk_unch_valid;
   output wire [KP_UN_W-1:0] lk_unch_data;
   input wire qc_unch_ready;
   output wire rl_busy;
 
-  // charge still to be released, per queue
-  reg [KP_CNT_W-1:0] owed_q[0:NQ-1];
-  reg [NQ-1:0] owed_nz;
+  // one counted release a cycle, at most one packet is resolved per cycle
   reg rel_valid_q;
   reg [KP_QID_W-1:0] rel_qid_q;
-
-  // new charge is added a cycle after it is known, to keep the resolution out of the owed sums
-  reg add_valid_q;
-  reg [KP_QID_W-1:0] add_qid_q;
-  reg [CC_W-1:0] add_cells_q;
-
-  integer i;
-  always @(*) begin
-    for (i = 0; i < NQ; i = i + 1) begin
-      owed_nz[i] = owed_q[i] != {KP_CNT_W{1'b0}};
-    end
-  end
-
-  // lowest queue with charge owed
-  reg pick_valid;
-  reg [KP_QID_W-1:0] pick_qid;
-  always @(*) begin
-    pick_valid = 1'b0;
-    pick_qid   = {KP_QID_W{1'b0}};
-    for (i = NQ - 1; i >= 0; i = i - 1) begin
-      if (owed_nz[i]) begin
-        pick_valid = 1'b1;
-        pick_qid   = i[KP_QID_W-1:0];
-      end
-    end
-  end
-
-  genvar q;
-  generate
-    for (q = 0; q < NQ; q = q + 1) begin : g_queue
-      wire add = add_valid_q && (add_qid_q == q);
-      wire take = pick_valid && (pick_qid == q);
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          owed_q[q] <= {KP_CNT_W{1'b0}};
-        end else if (add || take) begin
-          owed_q[q] <= owed_q[q] + (add ? {{(KP_CNT_W - CC_W) {1'b0}}, add_cells_q} : {KP_CNT_W{1'b0}})
-                     - {{(KP_CNT_W - 1) {1'b0}}, take};
-        end
-      end
-    end
-  endgenerate
+  reg [CC_W-1:0] rel_cells_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_valid_q <= 1'b0;
       rel_qid_q   <= {KP_QID_W{1'b0}};
-      add_valid_q <= 1'b0;
-      add_qid_q   <= {KP_QID_W{1'b0}};
-      add_cells_q <= {CC_W{1'b0}};
+      rel_cells_q <= {CC_W{1'b0}};
     end else begin
-      rel_valid_q <= pick_valid;
-      rel_qid_q   <= pick_qid;
-      add_valid_q <= rl_add_valid;
+      rel_valid_q <= rl_add_valid;
       if (rl_add_valid) begin
-        add_qid_q   <= rl_add_qid;
-        add_cells_q <= rl_add_cells;
+        rel_qid_q   <= rl_add_qid;
+        rel_cells_q <= rl_add_cells;
       end
     end
   end
@@ -132,6 +85,7 @@ module kp_link_rel (
 
   assign lk_rel1_valid = rel_valid_q;
   assign lk_rel1_qid = rel_qid_q;
-  assign rl_busy = (|owed_nz) || add_valid_q || rel_valid_q || lk_unch_valid;
+  assign lk_rel1_cells = rel_cells_q;
+  assign rl_busy = rel_valid_q || lk_unch_valid;
 
 endmodule

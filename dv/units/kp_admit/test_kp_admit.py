@@ -54,12 +54,16 @@ def expect(got, admitted, reason, what):
         raise CheckError(f'{what}: got {got}, expected {(admitted, reason)}')
 
 
-async def release(bench, qid, count=1, both=False):
+async def release(bench, qid, count=1, both=False, cells=None):
+    """Release from one queue for count cycles; cells makes the second a counted release."""
     plan = []
     for _ in range(count):
-        plan.append([qid, qid] if both else [qid])
+        if cells is not None:
+            plan.append([qid if both else None, (qid, cells)])
+        else:
+            plan.append([qid, qid] if both else [qid])
     bench.release_plan = lambda b: plan.pop(0) if plan else []
-    await bench.run(count + 2)
+    await bench.run(count + 3)
     bench.release_plan = None
 
 
@@ -247,7 +251,7 @@ async def release_order(dut):
         raise CheckError(f'headroom then shared in one cycle: {pools()}')
     # a charge and two releases on one queue in the same cycle
     start = bench.cycle
-    bench.release_plan = lambda b: [q, q] if b.cycle == start + 2 else []
+    bench.release_plan = lambda b: [q, q] if b.cycle == start + 1 else []
     expect(await verdict(bench, port=port, prio=prio, cells=3), True, None, 'charge with releases')
     bench.release_plan = None
     if pools() != (1, 3, 0, 0, 3):
@@ -272,7 +276,7 @@ async def random_pools(dut):
         bench.check_internal = True
         await bench.start(clock=clock)
         clock = False
-        bench.release_plan = random_releases(0.45)
+        bench.release_plan = random_releases(0.45, counted=0.3)
 
         def traffic(b):
             if not b.he_queue and b.rng.random() < 0.7:
@@ -289,3 +293,92 @@ async def random_pools(dut):
         dut._log.info(f'round {round_}: {bench.stats}')
         if bench.stats['admit'] == 0 or bench.stats['drops'][DR_POOL] == 0:
             raise CheckError(f'round {round_} reached too few cases: {bench.stats}')
+
+
+@cocotb.test()
+async def counted_release_order(dut):
+    """A counted release takes headroom, then shared, then floor in one operation."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    port, prio = ports - 1, 2
+    q = qid(port, prio)
+    lossless = [0] * nq
+    lossless[q] = 1
+    floor = [0] * nq
+    floor[q] = 5
+    headroom = [0] * ports
+    headroom[port] = 40
+    bench = await case.bench(SEED + 30, lossless=lossless, floor=floor, headroom=headroom,
+                             shared_pool=200, alpha=[7] * nq)
+    expect(await verdict(bench, port=port, prio=prio, cells=25), True, None, 'floor 5, shared 20')
+    bench.xoff[q] = 1
+    expect(await verdict(bench, port=port, prio=prio, cells=30), True, None, 'headroom 30')
+    bench.xoff[q] = 0
+
+    def pools():
+        fu, su, hu, hpu, st = bench.read_pools()
+        return fu[q], su[q], hu[q], hpu[port], st, int(bench.dut.ad_charged.value)
+
+    if pools() != (5, 20, 30, 30, 20, 55):
+        raise CheckError(f'start {pools()}')
+    await release(bench, q, cells=12)
+    if pools() != (5, 20, 18, 18, 20, 43):
+        raise CheckError(f'12 cells from headroom: {pools()}')
+    # 18 from headroom, 20 from shared and 2 from the floor with one more single cell
+    await release(bench, q, both=True, cells=39)
+    if pools() != (3, 0, 0, 0, 0, 3):
+        raise CheckError(f'a release across all three pools: {pools()}')
+    await release(bench, q, cells=3)
+    if pools() != (0, 0, 0, 0, 0, 0):
+        raise CheckError(f'the floor emptied: {pools()}')
+
+
+@cocotb.test()
+async def counted_release_meets_charge(dut):
+    """A counted release, a single release and a charge of one queue and QP in one cycle."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    port, prio = ports - 1, 4
+    q = qid(port, prio)
+    lossless = [0] * nq
+    lossless[q] = 1
+    floor = [0] * nq
+    floor[q] = 3
+    headroom = [0] * ports
+    headroom[port] = 100
+    qpn = (5 << 12) | 321
+    for xoff in (0, 1):
+        bench = await case.bench(SEED + 31 + xoff, lossless=lossless, floor=floor,
+                                 headroom=headroom, shared_pool=300, alpha=[7] * nq)
+        bench.qp_write(321, 1, 5)
+        await bench.drain()
+        expect(await verdict(bench, port=port, prio=prio, roce=1, qpn=qpn, cells=13), True, None,
+               'floor 3, shared 10')
+        bench.xoff[q] = 1
+        expect(await verdict(bench, port=port, prio=prio, roce=1, qpn=qpn, cells=6), True, None,
+               'headroom 6')
+        bench.xoff[q] = xoff
+        # the releases are driven one cycle ahead of the charge, because they
+        # are registered on entry, so all three reach the counters together;
+        # the rollback of the same QP enters the QP pipeline right behind
+        start = bench.cycle
+        bench.release_plan = lambda b: [q, (q, 9)] if b.cycle == start + 1 else []
+        bench.unch_queue.append(dict(qpn=qpn, gen=1, cells=4))
+        expect(await verdict(bench, port=port, prio=prio, roce=1, qpn=qpn, cells=7), True, None,
+               'charge with a counted release')
+        bench.release_plan = None
+        fu, su, hu, hpu, st = bench.read_pools()
+        # 10 released: headroom 6, shared 4; then 7 charged to shared or headroom
+        want = (3, 13, 0, 0, 13) if not xoff else (3, 6, 7, 7, 6)
+        got = (fu[q], su[q], hu[q], hpu[port], st)
+        if got != want:
+            raise CheckError(f'xoff {xoff}: pools {got}, expected {want}')
+        if int(bench.dut.ad_charged.value) != 16:
+            raise CheckError(f'xoff {xoff}: charged {int(bench.dut.ad_charged.value)}, expected 16')
+        bench.qp_read(321)
+        await bench.drain()
+        occ = bench.responses[-1] >> 35 & 0x7FFF
+        if occ != 13 + 6 + 7 - 4:
+            raise CheckError(f'xoff {xoff}: QP occupancy {occ}, expected {13 + 6 + 7 - 4}')

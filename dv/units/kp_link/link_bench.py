@@ -350,7 +350,11 @@ class LinkBench:
         if any(count > 1 for count in pushes.values()):
             self.cover["two_pushes_same_bank"] += 1
         if int(d.lk_rel1_valid.value):
-            model.rel1_seen[int(d.lk_rel1_qid.value)] += 1
+            # a true-up or a rollback's charge is released in one operation
+            op = (int(d.lk_rel1_qid.value), int(d.lk_rel1_cells.value))
+            assert op in model.rel_ops_expected, f"unexpected counted release {op}"
+            model.rel_ops_expected.remove(op)
+            model.rel1_seen[op[0]] += op[1]
         if int(d.lk_unch_valid.value) and unch_ready:
             word = int(d.lk_unch_data.value)
             match = [item for item in model.unch_expected if model.unch_word(item) == word]
@@ -462,6 +466,7 @@ class LinkBench:
             assert model.rel1_seen[qid] == model.rel_expected[qid], (
                 f"queue {qid}: {model.rel1_seen[qid]} true-up or rollback releases, "
                 f"expected {model.rel_expected[qid]}")
+        assert not model.rel_ops_expected, f"counted releases missing: {model.rel_ops_expected}"
         for port in model.ports:
             assert not port, "packets never resolved"
         assert int(d.lk_bank_live.value) == 0

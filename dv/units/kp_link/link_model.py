@@ -155,6 +155,7 @@ class LinkModel:
         self.rel_expected = [0] * (num_ports * PRIOS)
         self.rel0_seen = [0] * (num_ports * PRIOS)
         self.rel1_seen = [0] * (num_ports * PRIOS)
+        self.rel_ops_expected = []
         self.unch_expected = []
         self.committed = 0
         self.rolled = 0
@@ -209,10 +210,13 @@ class LinkModel:
                     assert written == pkt.ncells
                     self.queues[pkt.qid].append(pkt)
                     self.rel_expected[pkt.rel_qid] += max(pkt.charge - written, 0)
+                    if pkt.charge > written:
+                        self.rel_ops_expected.append((pkt.rel_qid, pkt.charge - written))
                     self.committed += 1
                 else:
                     if pkt.admit:
                         self.rel_expected[pkt.rel_qid] += pkt.charge
+                        self.rel_ops_expected.append((pkt.rel_qid, pkt.charge))
                         if pkt.qpchg:
                             self.unch_expected.append((pkt.qpn, pkt.gen, pkt.charge))
                     self.rolled += 1

@@ -47,6 +47,8 @@ class AdmissionBench:
         self.cr_queue = deque()
         self.reg_queue = deque()
         self.release_plan = None
+        self.releases = []
+        self.applied = []
         self.xoff = [0] * self.nq
         self.dropmode = [0] * self.nq
         self.held = 0
@@ -98,6 +100,7 @@ class AdmissionBench:
         dut.lk_rel0_qid.value = 0
         dut.lk_rel1_valid.value = 0
         dut.lk_rel1_qid.value = 0
+        dut.lk_rel1_cells.value = 0
         dut.lk_held_cells.value = 0
         dut.pf_xoff.value = 0
         dut.pf_drop_mode.value = 0
@@ -192,12 +195,28 @@ class AdmissionBench:
             dut.cs_qp_req_data.value = r['data']
         else:
             dut.cs_qp_req_valid.value = 0
-        releases = self.release_plan(self) if self.release_plan else []
+        # a plan gives the single release of port 0, then the counted
+        # release of port 1 as a queue or a (queue, cells) pair
+        plan = self.release_plan(self) if self.release_plan else []
+        releases = []
+        if len(plan) > 0 and plan[0] is not None:
+            releases.append((plan[0], 1))
+            dut.lk_rel0_valid.value = 1
+            dut.lk_rel0_qid.value = plan[0]
+        else:
+            dut.lk_rel0_valid.value = 0
+            dut.lk_rel0_qid.value = 0
+        if len(plan) > 1 and plan[1] is not None:
+            q, k = plan[1] if isinstance(plan[1], tuple) else (plan[1], 1)
+            releases.append((q, k))
+            dut.lk_rel1_valid.value = 1
+            dut.lk_rel1_qid.value = q
+            dut.lk_rel1_cells.value = k
+        else:
+            dut.lk_rel1_valid.value = 0
+            dut.lk_rel1_qid.value = 0
+            dut.lk_rel1_cells.value = 0
         self.releases = releases
-        dut.lk_rel0_valid.value = 1 if len(releases) > 0 else 0
-        dut.lk_rel0_qid.value = releases[0] if len(releases) > 0 else 0
-        dut.lk_rel1_valid.value = 1 if len(releases) > 1 else 0
-        dut.lk_rel1_qid.value = releases[1] if len(releases) > 1 else 0
         dut.lk_held_cells.value = self.held
         dut.pf_xoff.value = flat(self.xoff, 1)
         dut.pf_drop_mode.value = flat(self.dropmode, 1)
@@ -259,7 +278,9 @@ class AdmissionBench:
             model.op_s3(op3, self.now)
         if op2 is not None:
             model.op_s2(op2, self.xoff, self.dropmode, self.held)
-        model.charge_and_release(op2, self.releases)
+        # releases are registered on entry and reach the counters a cycle later
+        model.charge_and_release(op2, self.applied)
+        self.applied = self.releases
         push = op3 is not None and op3.kind == 'hdr' and op3.result['cnp_req']
         if pop:
             model.fifo.popleft()
@@ -397,18 +418,27 @@ class AdmissionBench:
 
 
 # release plans
-def random_releases(prob):
-    """Release cells that the counters shown now hold, at most two a cycle."""
+def random_releases(prob, counted=0.0):
+    """Release cells that the counters hold, a single cell and a counted release a cycle.
+
+    With probability counted the second release takes a random share of its
+    queue's cells instead of one.
+    """
     def plan(bench):
-        out = []
+        out = [None, None]
         avail = list(bench.model.occ)
-        for _ in range(2):
+        for q, k in bench.releases:
+            avail[q] -= k
+        for slot in range(2):
             if bench.rng.random() < prob:
                 busy = [q for q in range(bench.nq) if avail[q] > 0]
                 if busy:
                     q = bench.rng.choice(busy)
-                    avail[q] -= 1
-                    out.append(q)
+                    k = 1
+                    if slot == 1 and bench.rng.random() < counted:
+                        k = bench.rng.randint(1, min(avail[q], 255))
+                    avail[q] -= k
+                    out[slot] = (q, k) if slot == 1 else q
         return out
     return plan
 

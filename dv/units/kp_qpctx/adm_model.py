@@ -219,11 +219,14 @@ class AdmissionModel:
         res['qprio'] = e.ovr_prio if (known and e.ovr_en) else prio
 
     def charge_and_release(self, op, releases):
-        """Counter update of one cycle: the stage-2 charge plus the releases."""
+        """Counter update of one cycle: the stage-2 charge plus the releases.
+
+        Each release is a (queue, cells) pair. Releases of one queue in one
+        cycle are summed and taken headroom first, then shared, then floor.
+        """
         takes = {}
-        for q in releases:
-            takes.setdefault(q, 0)
-            takes[q] += 1
+        for q, k in releases:
+            takes[q] = takes.get(q, 0) + k
         nh = [0] * self.nq
         ns = [0] * self.nq
         nf = [0] * self.nq
@@ -251,7 +254,7 @@ class AdmissionModel:
             self.occ[q] -= nh[q] + ns[q] + nf[q]
             self.hpu[q // PRIOS] -= nh[q]
             self.st -= ns[q]
-        self.ct -= len(releases)
+        self.ct -= sum(k for _, k in releases)
         for value in self.fu + self.su + self.hu + self.occ + self.hpu + [self.st, self.ct]:
             assert 0 <= value <= CNT_MAX, 'counter out of range in the model'
 

@@ -236,3 +236,43 @@ async def sweep_clears_recent(dut):
     await bench.drain()
     if bench.stats['cnp'] != 2:
         raise CheckError('CNP suppressed after the time wrapped')
+
+
+@cocotb.test()
+async def release_rollback_and_charge_meet(dut):
+    """A counted release, a rollback and a charge of one queue and QP meet in flight."""
+    ports = ports_of(dut)
+    port, prio = ports - 1, 3
+    q = port * 8 + prio
+    cfg = Config(ports=ports, shared_pool=500)
+    bench = AdmissionBench(dut, cfg, SEED + 4, max_cycles=20000)
+    bench.check_internal = True
+    await bench.start()
+    qpn = (6 << 12) | 200
+    await install(bench, 200, 6)
+    occ = 0
+    queued = 0
+    for gap in (0, 1, 2, 3):
+        bench.send_header(bench.header(port=port, prio=prio, roce=1, qpn=qpn, cells=40))
+        await bench.drain()
+        occ += 40
+        queued += 40
+        # the header charges in stage 2 two cycles after it is sent; the
+        # counted release is registered on entry, so it is sent one cycle
+        # earlier to reach the counters in that same cycle
+        start = bench.cycle
+        bench.release_plan = lambda b, s=start: [q, (q, 25)] if b.cycle == s + 1 else []
+        bench.send_header(bench.header(port=port, prio=prio, roce=1, qpn=qpn, cells=9))
+        if gap:
+            await bench.run(gap)
+        bench.unch_queue.append(dict(qpn=qpn, gen=1, cells=30))
+        await bench.drain()
+        bench.release_plan = None
+        occ += 9 - 30
+        queued += 9 - 26
+        entry = await read_entry(bench, 200)
+        if entry['occ'] != occ:
+            raise CheckError(f'gap {gap}: QP occupancy {entry["occ"]}, expected {occ}')
+        got = int(bench.read_pools()[1][q])
+        if got != queued:
+            raise CheckError(f'gap {gap}: shared cells of the queue {got}, expected {queued}')
