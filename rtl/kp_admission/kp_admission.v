@@ -230,6 +230,8 @@ module kp_admission (
   ) u_ecn (
       .clk(clk),
       .rst_n(rst_n),
+      .qc_he_valid_s1(qc_he_valid_s1),
+      .qc_he_data_s1(qc_he_data_s1),
       .qc_he_valid_s2(qc_he_valid_s2),
       .ad_qid_s2(ad_qid_s2),
       .qc_occ_s2(qc_occ_s2),

@@ -1,6 +1,8 @@
 module kp_ecn (
     clk,
     rst_n,
+    qc_he_valid_s1,
+    qc_he_data_s1,
     qc_he_valid_s2,
     ad_qid_s2,
     qc_occ_s2,
@@ -58,8 +60,16 @@ module kp_ecn (
 
   input wire clk;
   input wire rst_n;
+  input wire qc_he_valid_s1;
+  // only the queue fields of the stage-1 header are used
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [KP_HE_W-1:0] qc_he_data_s1;
+  // verilator lint_on UNUSEDSIGNAL
   input wire qc_he_valid_s2;
+  // the stage-2 queue number is watched by the checker only
+  // verilator lint_off UNUSEDSIGNAL
   input wire [SEL_W-1:0] ad_qid_s2;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [KP_QE_OCC_W-1:0] qc_occ_s2;
   input wire ad_admit_s2;
   input wire ad_force_s2;
@@ -85,11 +95,34 @@ module kp_ecn (
   output reg [NUM_PORTS*KP_AD_EV_W-1:0] ad_ev;
   output wire ec_busy;
 
+  // stage 1: the queue's thresholds, selected a cycle ahead of the subtract
+  wire [KP_PORT_W-1:0] ec_port_s1 = qc_he_data_s1[KP_HE_PORT_LSB+:KP_PORT_W] & PORT_MASK;
+  wire [KP_PRIO_W-1:0] ec_prio_s1 = qc_he_data_s1[KP_HE_PRIO_LSB+:KP_PRIO_W];
+  // the port bits are constant in the one-port build
+  // verilator lint_off UNUSEDSIGNAL
+  wire [KP_QID_W-1:0] ec_qid_full_s1 = {ec_port_s1, ec_prio_s1};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [SEL_W-1:0] ec_qid_s1 = ec_qid_full_s1[SEL_W-1:0];
+
+  reg [CNT_W-1:0] ec_q_min_s2;
+  reg [CNT_W-1:0] ec_q_max_s2;
+  reg [KP_SLOPE_W-1:0] ec_q_slope_s2;
+  wire ec_clk_s2;
+
+  kp_clock_gate u_gate_s2 (
+      .clk(clk),
+      .gate_en(qc_he_valid_s1),
+      .test_en(1'b0),
+      .gate_clk(ec_clk_s2)
+  );
+
+  always @(posedge ec_clk_s2) begin
+    ec_q_min_s2 <= cs_ecn_min[ec_qid_s1*CNT_W+:CNT_W];
+    ec_q_max_s2 <= cs_ecn_max[ec_qid_s1*CNT_W+:CNT_W];
+    ec_q_slope_s2 <= cs_ecn_slope[ec_qid_s1*KP_SLOPE_W+:KP_SLOPE_W];
+  end
+
   // stage 2: depth against min and max
-  wire [SEL_W-1:0] ec_qid_s2 = ad_qid_s2;
-  wire [CNT_W-1:0] ec_q_min_s2 = cs_ecn_min[ec_qid_s2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ec_q_max_s2 = cs_ecn_max[ec_qid_s2*CNT_W+:CNT_W];
-  wire [KP_SLOPE_W-1:0] ec_q_slope_s2 = cs_ecn_slope[ec_qid_s2*KP_SLOPE_W+:KP_SLOPE_W];
 
   reg ec_admit_s3;
   reg ec_force_s3;
