@@ -50,22 +50,11 @@ module kp_sched_fmt (
 
   wire [KP_CELL_BYTES_W-1:0] sc_in_out_bytes = sc_in_last ? (sc_in_bytes - FCS_BYTES_W) : FULL_BYTES;
 
-  // ce rewrite on the first cell
-  wire [KP_CELL_W-1:0] sc_in_data_rw;
-
-  kp_ecn_rewrite u_rewrite (
-    .rw_data_in(bf_out_data),
-    .rw_ipv(sc_in_ipv),
-    .rw_l3off(sc_in_l3off),
-    .rw_mark(sc_in_first && sc_in_meta[KP_HM_MARK]),
-    .rw_data_out(sc_in_data_rw)
-  );
-
   // hold stage, one beat waiting for the next cell of its packet
   reg sc_hold_valid_s1;
   reg sc_hold_last_s1;
   reg sc_hold_ecc_s1;
-  reg [KP_CELL_W-1:0] sc_hold_data_s1;
+  wire [KP_CELL_W-1:0] sc_hold_data_s1;
   reg [KP_CELL_BYTES_W-1:0] sc_hold_bytes_s1;
   reg [KP_HM_META_W-1:0] sc_hold_meta_s1;
 
@@ -98,8 +87,18 @@ module kp_sched_fmt (
     .gate_clk(sc_hold_clk)
   );
 
+  // ce rewrite on the first cell; the field bytes are formed on the way in and put
+  // in place on the way out of the hold register
+  kp_ecn_rewrite u_rewrite (
+    .rw_clk(sc_hold_clk),
+    .rw_data_in(bf_out_data),
+    .rw_ipv(sc_in_ipv),
+    .rw_l3off(sc_in_l3off),
+    .rw_mark(sc_in_first && sc_in_meta[KP_HM_MARK]),
+    .rw_data_out(sc_hold_data_s1)
+  );
+
   always @(posedge sc_hold_clk) begin
-    sc_hold_data_s1 <= sc_in_data_rw;
     sc_hold_bytes_s1 <= sc_in_out_bytes;
     sc_hold_meta_s1 <= sc_in_first ? sc_in_meta : {KP_HM_META_W{1'b0}};
   end

@@ -69,10 +69,14 @@ def cell_with(rng, l3off, header):
 
 
 async def apply(dut, cell, ipv, l3off, mark):
+    """Load one cell into the hold register and read it back after the edge."""
+    dut.rw_clk.value = 0
     dut.rw_data_in.value = int.from_bytes(bytes(cell), 'little')
     dut.rw_ipv.value = ipv
     dut.rw_l3off.value = l3off
     dut.rw_mark.value = mark
+    await Timer(1, unit='ns')
+    dut.rw_clk.value = 1
     await Timer(1, unit='ns')
     return bytearray(int(dut.rw_data_out.value).to_bytes(64, 'little'))
 
