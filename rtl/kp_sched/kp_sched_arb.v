@@ -47,11 +47,52 @@ module kp_sched_arb (
   integer q;
   integer s;
   integer e;
-  integer r;
   integer c;
   integer n;
   integer d;
   integer f;
+
+  // bits below an index
+  function [KP_PRIOS-1:0] low_mask;
+    input [KP_PRIO_W:0] index;
+    integer k;
+    begin
+      low_mask = {KP_PRIOS{1'b0}};
+      for (k = 0; k < KP_PRIOS; k = k + 1) begin
+        low_mask[k] = k < index;
+      end
+    end
+  endfunction
+
+  // lowest set bit, each from its own compare
+  function [KP_PRIOS-1:0] first_set;
+    input [KP_PRIOS-1:0] bits;
+    integer k;
+    integer m;
+    begin
+      first_set = bits;
+      for (k = 0; k < KP_PRIOS; k = k + 1) begin
+        for (m = 0; m < k; m = m + 1) begin
+          if (bits[m]) begin
+            first_set[k] = 1'b0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function [KP_PRIO_W-1:0] one_hot_index;
+    input [KP_PRIOS-1:0] bits;
+    integer k;
+    begin
+      one_hot_index = {KP_PRIO_W{1'b0}};
+      for (k = 0; k < KP_PRIOS; k = k + 1) begin
+        if (bits[k]) begin
+          one_hot_index = one_hot_index | k[KP_PRIO_W-1:0];
+        end
+      end
+    end
+  endfunction
 
   // arbiter state
   reg sc_last_valid_q;
@@ -88,22 +129,18 @@ module kp_sched_arb (
   // strict pick, highest first
   // a busy strict class whose only queue was just served stalls the lower classes for
   // that cycle rather than let them pass it on a stale nonempty bit
-  reg sc_strict_busy;
-  reg sc_strict_found;
-  reg [KP_PRIO_W-1:0] sc_strict_prio;
+  wire [KP_PRIOS-1:0] sc_strict_cand = cs_strict_mask & sc_class_busy;
+  reg [KP_PRIOS-1:0] sc_strict_top;
 
   always @(*) begin
-    sc_strict_busy = 1'b0;
-    sc_strict_found = 1'b0;
-    sc_strict_prio = {KP_PRIO_W{1'b0}};
     for (s = 0; s < KP_PRIOS; s = s + 1) begin
-      if (cs_strict_mask[s] && sc_class_busy[s]) begin
-        sc_strict_busy = 1'b1;
-        sc_strict_found = sc_class_ready[s];
-        sc_strict_prio = s[KP_PRIO_W-1:0];
-      end
+      sc_strict_top[s] = (sc_strict_cand >> s) == {{(KP_PRIOS - 1) {1'b0}}, 1'b1};
     end
   end
+
+  wire sc_strict_busy = sc_strict_cand != {KP_PRIOS{1'b0}};
+  wire sc_strict_found = (sc_strict_top & sc_class_ready) != {KP_PRIOS{1'b0}};
+  wire [KP_PRIO_W-1:0] sc_strict_prio = one_hot_index(sc_strict_top);
 
   // drr eligibility
   wire [KP_PRIOS-1:0] sc_drr_busy = sc_class_busy & ~cs_strict_mask;
@@ -128,38 +165,39 @@ module kp_sched_arb (
   end
 
   // drr pick, round robin from the current class
-  reg sc_drr_found;
-  reg [KP_PRIO_W-1:0] sc_drr_prio;
-  reg [KP_PRIO_W-1:0] sc_drr_idx;
-
-  always @(*) begin
-    sc_drr_found = 1'b0;
-    sc_drr_prio = sc_drr_cur_q;
-    for (r = 0; r < KP_PRIOS; r = r + 1) begin
-      sc_drr_idx = sc_drr_cur_q + r[KP_PRIO_W-1:0];
-      if (!sc_drr_found && sc_drr_elig[sc_drr_idx]) begin
-        sc_drr_found = 1'b1;
-        sc_drr_prio = sc_drr_idx;
-      end
-    end
-  end
+  // The picks are formed side by side rather than as a walk from the current class:
+  // the lowest eligible class at or above it, else the lowest eligible class.
+  wire [KP_PRIOS-1:0] sc_drr_upper = sc_drr_elig & ~low_mask({1'b0, sc_drr_cur_q});
+  wire [KP_PRIOS-1:0] sc_drr_upper_first = first_set(sc_drr_upper);
+  wire [KP_PRIOS-1:0] sc_drr_any_first = first_set(sc_drr_elig);
+  wire sc_drr_found = sc_drr_elig != {KP_PRIOS{1'b0}};
+  wire sc_drr_wrap = sc_drr_upper == {KP_PRIOS{1'b0}};
+  wire [KP_PRIOS-1:0] sc_drr_pick = sc_drr_wrap ? sc_drr_any_first : sc_drr_upper_first;
+  wire [KP_PRIO_W-1:0] sc_drr_prio = sc_drr_found ? one_hot_index(sc_drr_pick) : sc_drr_cur_q;
 
   // port pick per class, round robin after the last port served, ahead of the class pick
   reg [KP_PRIOS*KP_PORT_W-1:0] sc_class_port;
-  reg [KP_PORT_W-1:0] sc_port_idx;
-  reg sc_port_found;
+  reg [KP_PRIOS-1:0] sc_port_elig;
+  reg [KP_PRIOS-1:0] sc_port_upper;
+  reg [KP_PRIOS-1:0] sc_port_pick;
+  reg [KP_PORT_W-1:0] sc_port_start;
+  // a port number takes the low bits of the index
+  // verilator lint_off UNUSEDSIGNAL
+  reg [KP_PRIO_W-1:0] sc_port_index;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(*) begin
     sc_class_port = {(KP_PRIOS * KP_PORT_W) {1'b0}};
     for (c = 0; c < KP_PRIOS; c = c + 1) begin
-      sc_port_found = 1'b0;
-      for (n = 1; n <= NUM_PORTS; n = n + 1) begin
-        sc_port_idx = (sc_port_ptr_q[c*KP_PORT_W+:KP_PORT_W] + n[KP_PORT_W-1:0]) & PORT_MASK;
-        if (!sc_port_found && sc_q_elig[{sc_port_idx, c[KP_PRIO_W-1:0]}]) begin
-          sc_port_found = 1'b1;
-          sc_class_port[c*KP_PORT_W+:KP_PORT_W] = sc_port_idx;
-        end
+      sc_port_elig = {KP_PRIOS{1'b0}};
+      for (n = 0; n < NUM_PORTS; n = n + 1) begin
+        sc_port_elig[n] = sc_q_elig[n*KP_PRIOS+c];
       end
+      sc_port_start = (sc_port_ptr_q[c*KP_PORT_W+:KP_PORT_W] + 1'b1) & PORT_MASK;
+      sc_port_upper = sc_port_elig & ~low_mask({{(KP_PRIO_W + 1 - KP_PORT_W) {1'b0}}, sc_port_start});
+      sc_port_pick = (sc_port_upper == {KP_PRIOS{1'b0}}) ? first_set(sc_port_elig) : first_set(sc_port_upper);
+      sc_port_index = one_hot_index(sc_port_pick);
+      sc_class_port[c*KP_PORT_W+:KP_PORT_W] = sc_port_index[KP_PORT_W-1:0];
     end
   end
 
