@@ -81,6 +81,17 @@ module kp_sched_arb (
     end
   endfunction
 
+  // lowest set bit at or above the start, else the lowest set bit
+  function [KP_PRIOS-1:0] round_robin;
+    input [KP_PRIOS-1:0] bits;
+    input [KP_PRIOS-1:0] from_start;
+    reg [KP_PRIOS-1:0] upper;
+    begin
+      upper = bits & from_start;
+      round_robin = (upper == {KP_PRIOS{1'b0}}) ? first_set(bits) : first_set(upper);
+    end
+  endfunction
+
   function [KP_PRIO_W-1:0] one_hot_index;
     input [KP_PRIOS-1:0] bits;
     integer k;
@@ -140,45 +151,52 @@ module kp_sched_arb (
 
   wire sc_strict_busy = sc_strict_cand != {KP_PRIOS{1'b0}};
   wire sc_strict_found = (sc_strict_top & sc_class_ready) != {KP_PRIOS{1'b0}};
-  wire [KP_PRIO_W-1:0] sc_strict_prio = one_hot_index(sc_strict_top);
 
   // drr eligibility
   wire [KP_PRIOS-1:0] sc_drr_busy = sc_class_busy & ~cs_strict_mask;
-  reg [KP_PRIOS-1:0] sc_drr_elig;
 
   // new round when no busy class has credit left; the round's signs are precomputed so
   // a class can be served in the cycle it is replenished
   wire sc_replenish = (sc_drr_busy != {KP_PRIOS{1'b0}}) && ((sc_drr_busy & sc_def_pos_q) == {KP_PRIOS{1'b0}});
-  wire [KP_PRIOS-1:0] sc_def_pos = sc_replenish ? sc_def_rep_pos_q : sc_def_pos_q;
-  wire [KP_PRIOS-1:0] sc_def_big = sc_replenish ? sc_def_rep_big_q : sc_def_big_q;
-  wire [KP_PRIOS-1:0] sc_drr_credit = sc_drr_busy & sc_def_pos;
+  wire [KP_PRIOS-1:0] sc_run_credit = sc_drr_busy & sc_def_pos_q;
+  wire [KP_PRIOS-1:0] sc_rep_credit = sc_drr_busy & sc_def_rep_pos_q;
 
   // a class whose last dequeue is not charged yet is served again only if its deficit
   // covers a maximum frame or no other busy class has credit; in the second case the
   // slot would go unused otherwise, and the extra debt is carried into the next round
+  // Both the running round and a new one are judged, so that the replenish decision
+  // only chooses between two finished picks.
+  reg [KP_PRIOS-1:0] sc_run_elig;
+  reg [KP_PRIOS-1:0] sc_rep_elig;
+  reg [KP_PRIOS-1:0] sc_pend_zero;
+  reg [KP_PRIOS-1:0] sc_others_bit;
+
   always @(*) begin
     for (e = 0; e < KP_PRIOS; e = e + 1) begin
-      sc_drr_elig[e] = !cs_strict_mask[e] && sc_class_ready[e] && sc_def_pos[e] &&
-        ((sc_pend_q[e*PEND_W+:PEND_W] == {PEND_W{1'b0}}) || sc_def_big[e] ||
-         ((sc_drr_credit & ~({{(KP_PRIOS - 1) {1'b0}}, 1'b1} << e)) == {KP_PRIOS{1'b0}}));
+      sc_pend_zero[e] = sc_pend_q[e*PEND_W+:PEND_W] == {PEND_W{1'b0}};
+      sc_others_bit = ~({{(KP_PRIOS - 1) {1'b0}}, 1'b1} << e);
+      sc_run_elig[e] = !cs_strict_mask[e] && sc_class_ready[e] && sc_def_pos_q[e] &&
+        (sc_pend_zero[e] || sc_def_big_q[e] || ((sc_run_credit & sc_others_bit) == {KP_PRIOS{1'b0}}));
+      sc_rep_elig[e] = !cs_strict_mask[e] && sc_class_ready[e] && sc_def_rep_pos_q[e] &&
+        (sc_pend_zero[e] || sc_def_rep_big_q[e] || ((sc_rep_credit & sc_others_bit) == {KP_PRIOS{1'b0}}));
     end
   end
 
   // drr pick, round robin from the current class
   // The picks are formed side by side rather than as a walk from the current class:
   // the lowest eligible class at or above it, else the lowest eligible class.
-  wire [KP_PRIOS-1:0] sc_drr_upper = sc_drr_elig & ~low_mask({1'b0, sc_drr_cur_q});
-  wire [KP_PRIOS-1:0] sc_drr_upper_first = first_set(sc_drr_upper);
-  wire [KP_PRIOS-1:0] sc_drr_any_first = first_set(sc_drr_elig);
-  wire sc_drr_found = sc_drr_elig != {KP_PRIOS{1'b0}};
-  wire sc_drr_wrap = sc_drr_upper == {KP_PRIOS{1'b0}};
-  wire [KP_PRIOS-1:0] sc_drr_pick = sc_drr_wrap ? sc_drr_any_first : sc_drr_upper_first;
-  wire [KP_PRIO_W-1:0] sc_drr_prio = sc_drr_found ? one_hot_index(sc_drr_pick) : sc_drr_cur_q;
+  wire [KP_PRIOS-1:0] sc_drr_from_cur = ~low_mask({1'b0, sc_drr_cur_q});
+  wire [KP_PRIOS-1:0] sc_run_pick = round_robin(sc_run_elig, sc_drr_from_cur);
+  wire [KP_PRIOS-1:0] sc_rep_pick = round_robin(sc_rep_elig, sc_drr_from_cur);
+  wire sc_run_found = sc_run_elig != {KP_PRIOS{1'b0}};
+  wire sc_rep_found = sc_rep_elig != {KP_PRIOS{1'b0}};
+  wire sc_drr_found = sc_replenish ? sc_rep_found : sc_run_found;
+  wire [KP_PRIOS-1:0] sc_drr_pick = sc_replenish ? sc_rep_pick : sc_run_pick;
+  wire [KP_PRIOS-1:0] sc_cur_class = sc_drr_from_cur & ~(sc_drr_from_cur << 1);
 
   // port pick per class, round robin after the last port served, ahead of the class pick
   reg [KP_PRIOS*KP_PORT_W-1:0] sc_class_port;
   reg [KP_PRIOS-1:0] sc_port_elig;
-  reg [KP_PRIOS-1:0] sc_port_upper;
   reg [KP_PRIOS-1:0] sc_port_pick;
   reg [KP_PORT_W-1:0] sc_port_start;
   // a port number takes the low bits of the index
@@ -194,16 +212,26 @@ module kp_sched_arb (
         sc_port_elig[n] = sc_q_elig[n*KP_PRIOS+c];
       end
       sc_port_start = (sc_port_ptr_q[c*KP_PORT_W+:KP_PORT_W] + 1'b1) & PORT_MASK;
-      sc_port_upper = sc_port_elig & ~low_mask({{(KP_PRIO_W + 1 - KP_PORT_W) {1'b0}}, sc_port_start});
-      sc_port_pick = (sc_port_upper == {KP_PRIOS{1'b0}}) ? first_set(sc_port_elig) : first_set(sc_port_upper);
+      sc_port_pick = round_robin(sc_port_elig, ~low_mask({{(KP_PRIO_W + 1 - KP_PORT_W) {1'b0}}, sc_port_start}));
       sc_port_index = one_hot_index(sc_port_pick);
       sc_class_port[c*KP_PORT_W+:KP_PORT_W] = sc_port_index[KP_PORT_W-1:0];
     end
   end
 
+  // class and port, taken from a one-hot class so that no encoded number selects
   wire sc_sel_found = sc_strict_busy ? sc_strict_found : sc_drr_found;
-  wire [KP_PRIO_W-1:0] sc_sel_prio = sc_strict_busy ? sc_strict_prio : sc_drr_prio;
-  wire [KP_PORT_W-1:0] sc_sel_port = sc_class_port[sc_sel_prio*KP_PORT_W+:KP_PORT_W];
+  wire [KP_PRIOS-1:0] sc_sel_class = sc_strict_busy ? sc_strict_top : sc_drr_found ? sc_drr_pick : sc_cur_class;
+  wire [KP_PRIO_W-1:0] sc_sel_prio = one_hot_index(sc_sel_class);
+  reg [KP_PORT_W-1:0] sc_sel_port;
+
+  always @(*) begin
+    sc_sel_port = {KP_PORT_W{1'b0}};
+    for (c = 0; c < KP_PRIOS; c = c + 1) begin
+      if (sc_sel_class[c]) begin
+        sc_sel_port = sc_sel_port | sc_class_port[c*KP_PORT_W+:KP_PORT_W];
+      end
+    end
+  end
 
   wire sc_take = lk_deq_ready && sc_sel_found;
   wire [KP_QID_W-1:0] sc_take_qid = {sc_sel_port, sc_sel_prio};
@@ -267,7 +295,7 @@ module kp_sched_arb (
       if (sc_take) begin
         sc_port_ptr_q[sc_sel_prio*KP_PORT_W+:KP_PORT_W] <= sc_sel_port;
         if (!sc_strict_busy) begin
-          sc_drr_cur_q <= sc_drr_prio;
+          sc_drr_cur_q <= sc_sel_prio;
         end
       end
       sc_deficit_q <= sc_deficit_next;
