@@ -1,3 +1,5 @@
++incdir+dv/checkers
+dv/checkers/kp_cg_pkg.sv
 dv/checkers/kp_sched_chk.sv
 dv/checkers/kp_sched_arb_chk.sv
 dv/checkers/kp_sched_fmt_chk.sv
@@ -29,3 +31,5 @@ dv/checkers/kp_csr_drop_chk.sv
 dv/checkers/kp_csr_regs_chk.sv
 dv/checkers/kp_csr_power_chk.sv
 dv/checkers/kp_buf_fifo_chk.sv
+dv/checkers/kp_cg_gate_chk.sv
+dv/checkers/kp_cg_monitor.sv

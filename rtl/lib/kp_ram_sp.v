@@ -37,34 +37,43 @@ module kp_ram_sp #(
   wire read_en = access_en && !ram_we;
   wire write_en = access_en && ram_we;
 
-`ifndef SYNTHESIS
-
-  // behavioural model
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_q;
-
-  always @(posedge clk) begin
-    if (write_en) begin
-      mem[ram_addr] <= ram_wdata;
-    end
-    if (read_en) begin
-      rdata_q <= mem[ram_addr];
-    end
-  end
-
-  assign ram_rdata = rdata_q;
-
-`else
-
   localparam USE_MACRO = (DEPTH == 2048) && (DEPTH * WIDTH > 4096);
 
   generate
     if (USE_MACRO) begin : g_macro
+      wire macro_clk;
+
+      // the macro clock stops while the bank sleeps
+      kp_clock_gate u_clock_gate (
+          .clk     (clk),
+          .gate_en (!ram_sleep),
+          .test_en (1'b0),
+          .gate_clk(macro_clk)
+      );
+
+`ifndef SYNTHESIS
+
+      // behavioural model of the macro
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_q;
+
+      always @(posedge macro_clk) begin
+        if (write_en) begin
+          mem[ram_addr] <= ram_wdata;
+        end
+        if (read_en) begin
+          rdata_q <= mem[ram_addr];
+        end
+      end
+
+      assign ram_rdata = rdata_q;
+
+`else
+
       localparam TILE_WIDTH = 39;
       localparam TILES = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
       localparam PAD_WIDTH = TILES * TILE_WIDTH;
 
-      wire                 macro_clk;
       wire [PAD_WIDTH-1:0] macro_wdata;
       // the padding bits of the last tile are never read
       /* verilator lint_off UNUSEDSIGNAL */
@@ -72,13 +81,6 @@ module kp_ram_sp #(
       /* verilator lint_on UNUSEDSIGNAL */
       reg                  read_q;
       reg  [    WIDTH-1:0] hold_q;
-
-      kp_clock_gate u_clock_gate (
-          .clk     (clk),
-          .gate_en (!ram_sleep),
-          .test_en (1'b0),
-          .gate_clk(macro_clk)
-      );
 
       assign macro_wdata = {{(PAD_WIDTH - WIDTH) {1'b0}}, ram_wdata};
 
@@ -111,6 +113,9 @@ module kp_ram_sp #(
       end
 
       assign ram_rdata = read_q ? macro_rdata[WIDTH-1:0] : hold_q;
+
+`endif
+
     end else begin : g_flop
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
@@ -127,7 +132,5 @@ module kp_ram_sp #(
       assign ram_rdata = rdata_q;
     end
   endgenerate
-
-`endif
 
 endmodule
