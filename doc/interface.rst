@@ -777,8 +777,10 @@ The Q-Channel stops the block for the clock controller.
 
 ``qreqn`` may change at any time, because the clock controller is not
 synchronous to ``clk``. It passes through a two-register synchronizer, so the
-block acts on a change of ``qreqn`` at the second or third rising edge of
-``clk`` after it.
+block acts on a change of ``qreqn`` at the second rising edge of ``clk`` after
+it, or at the third when the change comes too close to the first edge to be
+sampled there. ``qacceptn`` or ``qdeny`` answer at the next rising edge. A
+pulse of ``qreqn`` that no rising edge samples is not seen.
 
 * In run (``qreqn`` and ``qacceptn`` high), ``qreqn`` falling requests a stop.
 * The block accepts by driving ``qacceptn`` low when no frame is in flight at

@@ -2,6 +2,7 @@
 +incdir+rtl/kp_icrc
 rtl/lib/kp_clock_gate.v
 rtl/lib/kp_reset_sync.v
+rtl/lib/kp_sync.v
 rtl/lib/kp_ram_sp.v
 rtl/lib/kp_ram_1r1w.v
 rtl/lib/kp_fifo.v

@@ -26,6 +26,14 @@ if {[llength $reset_sync] > 0} {
   set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 }
 
+# q-channel request
+# qreqn comes from the clock controller, which is not synchronous to clk, and
+# only enters the two-register synchronizer in the power unit.
+set qreqn_port [get_ports -quiet qreqn]
+if {[llength $qreqn_port] > 0} {
+  set_false_path -from $qreqn_port
+}
+
 set_input_delay -max $port_delay_max -clock clk $data_inputs
 set_input_delay -min $port_delay_min -clock clk $data_inputs
 set_output_delay -max $port_delay_max -clock clk [all_outputs]

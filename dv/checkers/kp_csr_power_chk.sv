@@ -2,6 +2,7 @@ module kp_csr_power_chk (
     input logic clk,
     input logic rst_n,
     input logic qreqn,
+    input logic qreqn_sync,
     input logic qacceptn,
     input logic qdeny,
     input logic qactive,
@@ -12,7 +13,15 @@ module kp_csr_power_chk (
     input logic cs_tick
 );
 
-  // q-channel handshake
+  // synchronizer, two registers
+  a_qreqn_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) |-> qreqn_sync == $past(
+      qreqn, 2
+  ));
+
+  // q-channel handshake, on the synchronized request
   a_not_accept_and_deny :
   assert property (@(posedge clk) disable iff (!rst_n) !(!qacceptn && qdeny));
 
@@ -20,28 +29,28 @@ module kp_csr_power_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       qacceptn
   ) |-> !$past(
-      qreqn
+      qreqn_sync
   ) && $past(
       quiet
   ));
 
   a_exit_on_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(qacceptn) |-> $past(qreqn));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qacceptn) |-> $past(qreqn_sync));
 
   a_deny_on_request :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       qdeny
   ) |-> !$past(
-      qreqn
+      qreqn_sync
   ) && !$past(
       quiet
   ));
 
   a_deny_until_release :
-  assert property (@(posedge clk) disable iff (!rst_n) qdeny && !qreqn |=> qdeny);
+  assert property (@(posedge clk) disable iff (!rst_n) qdeny && !qreqn_sync |=> qdeny);
 
   a_stopped_until_release :
-  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && !qreqn |=> !qacceptn);
+  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && !qreqn_sync |=> !qacceptn);
 
   a_stopped_state :
   assert property (@(posedge clk) disable iff (!rst_n) cs_qstopped == !qacceptn);
@@ -68,6 +77,7 @@ bind kp_csr_power kp_csr_power_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .qreqn(qreqn),
+    .qreqn_sync(qreqn_sync),
     .qacceptn(qacceptn),
     .qdeny(qdeny),
     .qactive(qactive),

@@ -101,6 +101,19 @@ module kp_csr_power (
 
   assign qactive = inputs_active || unit_busy;
 
+  // qreqn comes from the clock controller's domain
+  wire qreqn_sync;
+
+  kp_sync #(
+      .STAGES(2),
+      .RESET_VALUE(1'b1)
+  ) u_qreqn_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync_in(qreqn),
+      .sync_out(qreqn_sync)
+  );
+
   // q-channel
   reg [1:0] q_state_q;
 
@@ -112,12 +125,12 @@ module kp_csr_power (
     end else begin
       case (q_state_q)
         Q_RUN: begin
-          if (!qreqn) begin
+          if (!qreqn_sync) begin
             q_state_q <= quiet ? Q_STOPPED : Q_DENIED;
           end
         end
         default: begin
-          if (qreqn) begin
+          if (qreqn_sync) begin
             q_state_q <= Q_RUN;
           end
         end

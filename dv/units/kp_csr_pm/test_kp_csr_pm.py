@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
-from csr_bench import RESP_OKAY, RESP_SLVERR, CsrBench, PORT_EVENT_WIDTHS
+from csr_bench import CLOCK_PERIOD_PS, RESP_OKAY, RESP_SLVERR, CsrBench, PORT_EVENT_WIDTHS
 from csr_map import (
     PRIOS,
     cfg_fields,
@@ -569,6 +569,50 @@ async def q_channel_accept_and_exit(dut):
     value, resp = await read
     assert resp == RESP_OKAY and value == 0x4B500000 | bench.num_ports
     assert int(dut.cs_qstopped.value) == 0 and int(dut.cs_rx_hold.value) == 0
+
+
+async def edges_until(dut, name, value, limit=10):
+    for edge in range(1, limit + 1):
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ps")
+        if int(getattr(dut, name).value) == value:
+            return edge
+    raise AssertionError(f"{name} did not reach {value} within {limit} edges")
+
+
+@cocotb.test()
+async def q_channel_synchronizer(dut):
+    """qreqn changes at any point of a cycle; the outputs answer at the third edge, after two synchronizer stages."""
+    bench = await start(dut)
+    rng = random.Random(17)
+    period = CLOCK_PERIOD_PS
+    for trial in range(24):
+        await RisingEdge(dut.clk)
+        await Timer(rng.randint(1, period - 1), unit="ps")
+        dut.qreqn.value = 0
+        deny = trial % 3 == 2
+        if deny:
+            dut.sc_busy.value = 1
+        edges = await edges_until(dut, "qdeny" if deny else "qacceptn", 1 if deny else 0)
+        assert edges == 3, f"stop answered at edge {edges}"
+        await bench.wait(rng.randint(0, 4))
+        await Timer(rng.randint(1, period - 1), unit="ps")
+        dut.qreqn.value = 1
+        edges = await edges_until(dut, "qdeny" if deny else "qacceptn", 0 if deny else 1)
+        assert edges == 3, f"release answered at edge {edges}"
+        dut.sc_busy.value = 0
+
+    # a low pulse of qreqn that no rising edge samples is not seen
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+        await Timer(period // 8, unit="ps")
+        dut.qreqn.value = 0
+        await Timer(rng.randint(1, period // 2), unit="ps")
+        dut.qreqn.value = 1
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+            await Timer(1, unit="ps")
+            assert int(dut.qacceptn.value) == 1 and int(dut.qdeny.value) == 0, "a pulse between edges was taken"
 
 
 @cocotb.test()

@@ -60,6 +60,16 @@ lib_reset_sync.SOURCES := $(LIB_SOURCES)
 lib_reset_sync.MODULE := test_reset_sync
 lib_reset_sync.PARAMS := STAGES=3
 
+TESTS += lib_sync lib_sync_high
+lib_sync.TOP := kp_sync
+lib_sync.SOURCES := $(LIB_SOURCES)
+lib_sync.MODULE := test_sync
+lib_sync.PARAMS := STAGES=2 RESET_VALUE=0
+lib_sync_high.TOP := kp_sync
+lib_sync_high.SOURCES := $(LIB_SOURCES)
+lib_sync_high.MODULE := test_sync
+lib_sync_high.PARAMS := STAGES=3 RESET_VALUE=1
+
 # synthesis mapping of the RAM wrappers on stand-ins for the macros, which
 # invert their read data on cycles without a read so that the wrappers must
 # hold their own output
