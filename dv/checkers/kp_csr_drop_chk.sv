@@ -15,7 +15,7 @@ module kp_csr_drop_chk #(
     input logic op_valid_s1,
     input logic [ADDR_W-1:0] op_addr_s1,
     input logic op_valid_s2,
-    input logic op_event_s2,
+    input logic read_s2,
     input logic [ADDR_W-1:0] op_addr_s2,
     input logic inc_s2,
     input logic ram_wr_en,
@@ -35,18 +35,22 @@ module kp_csr_drop_chk #(
   a_no_event_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n) ad_drop_valid |-> !clear_q);
 
-  // one user of the read port a cycle, and read data two cycles after the grant
-  a_port_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_grant && event_pop));
-
+  // a read is granted in its request cycle, whatever the events do, and its data comes two
+  // cycles after the grant
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> rd_req && !clear_q);
+
+  a_grant_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req && !clear_q |-> rd_grant);
+
+  a_event_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ad_drop_valid |=> event_pop);
 
   a_read_data :
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |=> ##1 rd_data_valid);
 
   a_read_data_only :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> op_valid_s2 && !op_event_s2);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> read_s2);
 
   // write port and low half of the previous cycle
   logic prev_wr_en;
@@ -93,7 +97,7 @@ bind kp_csr_drop kp_csr_drop_chk #(
     .op_valid_s1(op_valid_s1),
     .op_addr_s1(op_addr_s1),
     .op_valid_s2(op_valid_s2),
-    .op_event_s2(op_event_s2),
+    .read_s2(read_s2),
     .op_addr_s2(op_addr_s2),
     .inc_s2(inc_s2),
     .ram_wr_en(ram_wr_en),

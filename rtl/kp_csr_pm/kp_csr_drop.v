@@ -23,7 +23,6 @@ module kp_csr_drop (
   localparam DEPTH = 1 << ADDR_W;
   localparam EVENT_DEPTH = 4;
   localparam COUNT_W = $clog2(EVENT_DEPTH) + 1;
-  localparam [COUNT_W-1:0] READ_ROOM = EVENT_DEPTH - 2;
   localparam [ADDR_W-1:0] LAST_ADDR = DEPTH - 1;
   localparam HALF_W = STAT_W / 2;
 
@@ -59,18 +58,18 @@ module kp_csr_drop (
   // event queue
   wire event_valid;
   wire [ADDR_W-1:0] event_addr;
-  wire [COUNT_W-1:0] event_count;
   // the queue never fills, which the checker asserts from these flags
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [COUNT_W-1:0] event_count;
   wire event_in_ready;
   wire event_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire event_empty;
 
-  // a register read takes the port only while the queue has room for two more events,
-  // so an event is never refused
-  assign rd_grant = rd_req && !clear_q && (event_count <= READ_ROOM);
-  wire event_pop = event_valid && !clear_q && !rd_grant;
+  // Register reads have a copy of the counters of their own, written with every
+  // increment, so a read is granted at once and the events keep the other port.
+  assign rd_grant = rd_req && !clear_q;
+  wire event_pop = event_valid && !clear_q;
 
   kp_fifo #(
       .WIDTH(ADDR_W),
@@ -92,39 +91,35 @@ module kp_csr_drop (
   // The low half is incremented in the first stage and the high half, with the registered carry,
   // in the second, which writes the count. The count of an entry still in the second stage, or
   // written in the cycle of its read, is not in the read data, so it is forwarded.
-  wire ram_rd_en = event_pop || rd_grant;
-  wire [ADDR_W-1:0] ram_rd_addr = rd_grant ? {rd_qid, rd_reason} : event_addr;
+  wire ram_rd_en = event_pop;
+  wire [ADDR_W-1:0] ram_rd_addr = event_addr;
   wire [STAT_W-1:0] ram_rd_data;
 
   reg op_valid_s1;
-  reg op_event_s1;
   reg [ADDR_W-1:0] op_addr_s1;
   reg op_valid_s2;
-  reg op_event_s2;
   reg [ADDR_W-1:0] op_addr_s2;
 
   // write port, counter clear first
-  wire inc_s2 = op_valid_s2 && op_event_s2;
+  wire inc_s2 = op_valid_s2;
   wire ram_wr_en = clear_q || inc_s2;
   wire [ADDR_W-1:0] ram_wr_addr = clear_q ? clear_addr_q : op_addr_s2;
   wire [STAT_W-1:0] ram_wr_data;
   reg [STAT_W-1:0] last_wr_data_q;
 
   // forward matches, compared in the read cycle
-  wire inc_s1 = op_valid_s1 && op_event_s1;
+  wire inc_s1 = op_valid_s1;
   reg fwd_stage_s1;
   reg fwd_write_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_s1  <= 1'b0;
-      op_event_s1  <= 1'b0;
       op_addr_s1   <= {ADDR_W{1'b0}};
       fwd_stage_s1 <= 1'b0;
       fwd_write_s1 <= 1'b0;
     end else begin
       op_valid_s1  <= ram_rd_en;
-      op_event_s1  <= event_pop;
       fwd_stage_s1 <= inc_s1 && (op_addr_s1 == ram_rd_addr);
       fwd_write_s1 <= ram_wr_en && (ram_wr_addr == ram_rd_addr);
       if (ram_rd_en) begin
@@ -143,18 +138,16 @@ module kp_csr_drop (
       fwd_write_s1 ? last_wr_data_q[HALF_W-1:0] : ram_rd_data[HALF_W-1:0];
   wire [HALF_W-1:0] high_base_s1 = fwd_write_s1 ? last_wr_data_q[STAT_W-1:HALF_W] :
       ram_rd_data[STAT_W-1:HALF_W];
-  wire [HALF_W:0] low_sum_s1 = {1'b0, low_base_s1} + {{HALF_W{1'b0}}, op_event_s1};
+  wire [HALF_W:0] low_sum_s1 = {1'b0, low_base_s1} + {{HALF_W{1'b0}}, 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_s2 <= 1'b0;
-      op_event_s2 <= 1'b0;
       op_addr_s2  <= {ADDR_W{1'b0}};
       carry_s2    <= 1'b0;
       fwd_high_s2 <= 1'b0;
     end else begin
       op_valid_s2 <= op_valid_s1;
-      op_event_s2 <= op_event_s1;
       if (op_valid_s1) begin
         op_addr_s2  <= op_addr_s1;
         carry_s2    <= low_sum_s1[HALF_W];
@@ -195,9 +188,45 @@ module kp_csr_drop (
       .rd_data(ram_rd_data)
   );
 
-  // a read adds nothing, so its high half skips the carry
-  assign rd_data_valid = op_valid_s2 && !op_event_s2;
-  assign rd_data = {high_s2, low_s2};
-  assign drop_busy = clear_q || !event_empty || op_valid_s1 || op_valid_s2;
+  // register read copy
+  // A read returns the count as written before its read cycle, so an event
+  // still in the stages above is seen by a later read.
+  wire [STAT_W-1:0] copy_rd_data;
+  reg read_s1;
+  reg read_s2;
+  reg [STAT_W-1:0] read_data_s2;
+
+  kp_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(STAT_W)
+  ) u_read_ram (
+      .clk(clk),
+      .wr_en(ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en(rd_grant),
+      .rd_addr({rd_qid, rd_reason}),
+      .rd_data(copy_rd_data)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s1 <= 1'b0;
+      read_s2 <= 1'b0;
+    end else begin
+      read_s1 <= rd_grant;
+      read_s2 <= read_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_s1) begin
+      read_data_s2 <= copy_rd_data;
+    end
+  end
+
+  assign rd_data_valid = read_s2;
+  assign rd_data = read_data_s2;
+  assign drop_busy = clear_q || !event_empty || op_valid_s1 || op_valid_s2 || read_s1 || read_s2;
 
 endmodule

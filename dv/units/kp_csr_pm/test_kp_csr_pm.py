@@ -281,7 +281,7 @@ async def drop_counters(dut):
     # back to back on one counter, alternating pairs, then a random stream at one event a cycle
     await drive([(3 % bench.nq, 1)] * 20)
     await drive([(0, 0), (0, 0), (bench.nq - 1, 3), (0, 0), (bench.nq - 1, 3)] * 6)
-    # the random stream has a stretch of one event every cycle, in which register reads must wait
+    # the random stream has a stretch of one event every cycle
     stream = []
     for step in range(1500):
         if random.random() < 0.85 or 600 <= step < 900:
@@ -309,8 +309,10 @@ async def drop_counters(dut):
             assert got == expected[qid][reason], f"drop counter {qid}/{reason}: {got}, expected {expected[qid][reason]}"
 
 
-def drop_counter_entry(dut, qid, reason):
-    return dut.u_drop.u_ram.mem[qid * REASONS + reason]
+def set_drop_counter(dut, qid, reason, value):
+    """Both copies of the counter memory, the one the events update and the one register reads see."""
+    for ram in (dut.u_drop.u_ram, dut.u_drop.u_read_ram):
+        ram.mem[qid * REASONS + reason].value = value
 
 
 async def drive_drops(dut, events):
@@ -338,7 +340,7 @@ async def drop_counter_carries(dut):
     }
     await FallingEdge(dut.clk)
     for (qid, reason), value in starts.items():
-        drop_counter_entry(dut, qid, reason).value = value
+        set_drop_counter(dut, qid, reason, value)
     await bench.wait(2)
     expected = dict(starts)
 
@@ -363,7 +365,7 @@ async def drop_counter_carries(dut):
     key = (0, 1)
     addr = drop_counter_addr(*key)
     await FallingEdge(dut.clk)
-    drop_counter_entry(dut, *key).value = 0x0000_0005_FFFF_FFFF
+    set_drop_counter(dut, *key, 0x0000_0005_FFFF_FFFF)
     await bench.wait(2)
     low = await bench.read_ok(addr)
     await drive_drops(dut, [key] * 3)
@@ -382,7 +384,7 @@ async def drop_counter_hammer(dut):
     first = (1 << 32) - 8
     cycles = 3000
     await FallingEdge(dut.clk)
-    drop_counter_entry(dut, qid, reason).value = first
+    set_drop_counter(dut, qid, reason, first)
     await bench.wait(2)
 
     # one event every cycle on the counter while its register is read without a pause
@@ -416,6 +418,74 @@ async def drop_counter_hammer(dut):
     dut._log.info("%d reads ran into the stream, the first %s", len(reads), reads[:3])
     got = await bench.read64(addr)
     assert got == first + cycles, f"count {got:#x}, expected {first + cycles:#x}"
+
+
+@cocotb.test()
+async def drop_counter_read_bound(dut):
+    """A drop event every cycle on random counters; every register read of a drop counter returns within
+    16 cycles of its address being accepted, with a count between the events driven before the accept and
+    those driven before the data."""
+    bench = await start(dut)
+    rng = random.Random(23)
+    cycles = 4000
+    bound = 16
+    expected = [[0] * REASONS for _ in range(bench.nq)]
+    hot = (bench.nq - 1, 1)
+    history = {}
+
+    async def hammer():
+        for step in range(cycles):
+            await FallingEdge(dut.clk)
+            qid, reason = hot if step % 3 else (rng.randrange(bench.nq), rng.randrange(REASONS))
+            dut.ad_drop_valid.value = 1
+            dut.ad_drop_qid.value = qid
+            dut.ad_drop_reason.value = reason
+            expected[qid][reason] += 1
+            history.setdefault((qid, reason), []).append(bench.cycle)
+        await FallingEdge(dut.clk)
+        dut.ad_drop_valid.value = 0
+
+    # address accept and read data, in cycles of the bench
+    accepts = []
+    returns = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                accepts.append(bench.cycle)
+            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+                returns.append(bench.cycle)
+
+    watcher = cocotb.start_soon(watch())
+    driver = cocotb.start_soon(hammer())
+    await bench.wait(5)
+    checked = 0
+    while not driver.done():
+        key = hot if checked % 2 else (rng.randrange(bench.nq), rng.randrange(REASONS))
+        addr = drop_counter_addr(*key)
+        first = len(accepts)
+        value = await bench.read_ok(addr)
+        accept = accepts[first]
+        returned = returns[first]
+        assert returned - accept <= bound, f"read of {addr:#x} took {returned - accept} cycles"
+
+        # the count before or after each event that meets the read, none lost
+        events = history.get(key, [])
+        low = sum(1 for cycle in events if cycle < accept - 4)
+        high = sum(1 for cycle in events if cycle <= returned)
+        assert low <= value <= high, f"drop counter {key} read {value} outside {low}..{high}"
+        checked += 1
+    await driver
+    watcher.kill()
+    await bench.wait(10)
+    assert checked > 100, f"only {checked} reads ran into the stream"
+    assert len(accepts) == len(returns)
+    for qid in range(bench.nq):
+        for reason in range(REASONS):
+            got = await bench.read64(drop_counter_addr(qid, reason))
+            assert got == expected[qid][reason], f"drop counter {qid}/{reason}: {got}, expected {expected[qid][reason]}"
 
 
 @cocotb.test()
