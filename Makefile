@@ -51,6 +51,7 @@ include tools/lint.mk
 include tools/elab.mk
 include tools/sim.mk
 include tools/formal.mk
+include tools/mutants.mk
 include tools/synth.mk
 
 .PHONY: lint elab test check-tools clean FORCE

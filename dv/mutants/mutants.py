@@ -1,0 +1,582 @@
+#!/usr/bin/env python3
+"""Planted faults (mutants) in copies of the RTL, and the verdict of the tests on them.
+
+draw     add rows to the table, drawn with shuf from the RTL lines under rtl/
+prepare  copy the tree for one row and plant its fault in the copy
+judge    read the test results of one row's copy
+report   collect the verdicts against the table's result column
+"""
+
+import argparse
+import csv
+import io
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+FIELDS = ["id", "file", "line", "class", "operator", "test", "before", "after", "result"]
+OPERATORS = ["inverted condition", "swapped operand", "off-by-one constant", "dropped term", "stuck enable"]
+COPIED = ["Makefile", "requirements-dv.txt", "rtl", "dv", "tools"]
+MAX_WAIVED = 2
+
+HEADER = """\
+# Deliberate test bugs. Each row plants one fault in a copy of the RTL, never in
+# the RTL itself, and names the test that must fail on it.
+# Rows are drawn by dv/mutants/mutants.py draw (seed {seed}); the test column is
+# chosen by hand and the result column is kept by hand after a run of make mutants.
+# A result is killed, equivalent (with the equivalence check that shows it) or
+# waived: with the reason. A row leaves the table only when it does not build or
+# its line is gone from the RTL. Later draws only add rows.
+"""
+
+# the fastest test of each unit, by folder or by file
+DEFAULT_TESTS = {
+    "rtl/kp_link": "link_kp1",
+    "rtl/kp_pfc": "pfc_kp1",
+    "rtl/kp_sched": "sched_kp1",
+    "rtl/kp_buf": "buf_kp1",
+    "rtl/kp_csr_pm": "csr_pm_kp1",
+    "rtl/kp_admission": "admit_kp1",
+    "rtl/kp_admit": "admit_kp1",
+    "rtl/kp_qpctx": "qpctx_kp1",
+    "rtl/kp_ecn": "ecn_kp1",
+    "rtl/kp_ecn/kp_ecn_rewrite.v": "ecn_rewrite",
+    "rtl/kp_icrc": "icrc_kp1",
+    "rtl/kp_ingress": "ingress_kp1",
+    "rtl/kp_parser": "parser_kp1",
+    "rtl/lib/kp_fifo.v": "lib_fifo_d4",
+    "rtl/lib/kp_skid.v": "lib_skid",
+    "rtl/lib/kp_secded_enc.v": "lib_secded_enc",
+    "rtl/lib/kp_secded_dec.v": "lib_secded_dec",
+    "rtl/lib/kp_ram_sp.v": "lib_ram_sp_64x16",
+    "rtl/lib/kp_ram_1r1w.v": "lib_ram_1r1w_32x16",
+    "rtl/lib/kp_clock_gate.v": "lib_clock_gate",
+    "rtl/lib/kp_reset_sync.v": "lib_reset_sync",
+}
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|fire|state|count|cnt|credit|grant|gnt|req|arb|ptr|full|empty|push|pop|busy|sleep|"
+    r"wake|fwd|forward|head|tail|stall|take|pick|last|first|pend|hold|wait|timer|tick|enable|done|"
+    r"start|idle|ack|sel|(^|_)en(_|\b)|(^|_)go(_|\b)|(^|_)rr(_|\b)"
+)
+LITERAL = re.compile(r"\b(\d+)'([bdh])([0-9a-fA-F_]+)\b|(?<!['\w$])(\d+)\b(?!')")
+BINARY = [" && ", " || ", " & ", " | ", " ^ ", " + ", " - "]
+
+
+# parsing of one line
+
+def is_control(code):
+    """Whether a line names a state, handshake, counter, arbiter or forward signal."""
+    return bool(CONTROL_WORDS.search(re.sub(r"\b[A-Z][A-Z0-9_]*\b", "", code)))
+
+
+def literal_rank(expression, position):
+    """Plain values first, then the low end of a bit range; replication counts never."""
+    before = expression[:position]
+    depth = 0
+    for index in range(len(before) - 1, -1, -1):
+        char = before[index]
+        if char in ")]}":
+            depth += 1
+        elif char in "([{":
+            if depth == 0:
+                if char == "(" and index > 0 and before[index - 1] == "{":
+                    return None
+                if char == "{" and re.search(r"\{\s*$", before[:index]) and re.fullmatch(r"\d+", before[index + 1:].strip()):
+                    return None
+                if char == "[":
+                    return 1 if before[index:].find(":") >= 0 else 2
+            else:
+                depth -= 1
+    if re.search(r"\{\s*\d*$", before) and expression[position:].lstrip("0123456789").startswith("{"):
+        return None
+    return 0
+
+
+def split_comment(text):
+    index = text.find("//")
+    return (text, "") if index < 0 else (text[:index], text[index:])
+
+
+def balanced_end(text, start):
+    """Index just past the operand that starts at start, stopping at a top-level operator."""
+    depth = 0
+    index = start
+    while index < len(text):
+        char = text[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            if depth == 0:
+                return index
+            depth -= 1
+        elif depth == 0 and (char in ";,?:" or any(text.startswith(op, index) for op in BINARY)):
+            return index
+        index += 1
+    return index
+
+
+def if_condition(code):
+    match = re.search(r"\bif \(", code)
+    if not match:
+        return None
+    start = match.end()
+    depth = 1
+    for index in range(start, len(code)):
+        if code[index] == "(":
+            depth += 1
+        elif code[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return start, index
+    return None
+
+
+def assignment(code):
+    match = re.match(r"^(\s*(?:assign\s+|wire\s+(?:\[[^\]]*\]\s*)?)?)([A-Za-z_]\w*(?:\[[^\]]*\])?)\s*(<=|=)\s*", code)
+    if not match or not code.rstrip().endswith(";"):
+        return None
+    return match.group(2), match.group(3), match.end(), code.rstrip().rindex(";")
+
+
+def expression_span(code):
+    condition = if_condition(code)
+    if condition:
+        return condition
+    assigned = assignment(code)
+    if assigned:
+        return assigned[2], assigned[3]
+    return None
+
+
+def is_candidate(code):
+    stripped = code.strip()
+    if not stripped or stripped.startswith(("`", "*", "/*", "input", "output", "parameter", "localparam", "for ", "for(")):
+        return False
+    if re.match(r"^(reg|integer|genvar|module|endmodule|case|default|end|begin)\b", stripped):
+        return False
+    if re.match(r"^\.\w+\(", stripped) or stripped.startswith("wire") and "=" not in stripped:
+        return False
+    span = expression_span(code)
+    if not span:
+        return False
+    expression = code[span[0]:span[1]]
+    # reset values and constant defaults are left out
+    if "rst_n" in code:
+        return False
+    names = re.findall(r"[A-Za-z_]\w*", re.sub(r"\d+'[bdh][0-9a-fA-F_]+", "", expression))
+    return any(not re.fullmatch(r"[A-Z][A-Z0-9_]*", name) for name in names)
+
+
+# the operators; each returns the mutated code or None
+
+def op_inverted(code):
+    condition = if_condition(code)
+    if condition:
+        start, end = condition
+        return code[:start] + "!(" + code[start:end] + ")" + code[end:]
+    span = expression_span(code)
+    if not span:
+        return None
+    start, end = span
+    expression = code[start:end]
+    for old, new in (("==", "!="), ("!=", "==")):
+        if old in expression:
+            return code[:start] + expression.replace(old, new, 1) + code[end:]
+    match = re.search(r"!(?!=)", expression)
+    if match:
+        return code[:start] + expression[:match.start()] + expression[match.end():] + code[end:]
+    question = top_level(expression, "?")
+    if question is not None:
+        return code[:start] + "!(" + expression[:question].rstrip() + ") " + expression[question:] + code[end:]
+    return None
+
+
+def top_level(expression, wanted):
+    depth = 0
+    for index, char in enumerate(expression):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char == wanted:
+            return index
+    return None
+
+
+def op_swapped(code):
+    span = expression_span(code)
+    if not span:
+        return None
+    start, end = span
+    expression = code[start:end]
+    question = top_level(expression, "?")
+    if question is not None:
+        colon = top_level(expression[question + 1:], ":")
+        if colon is not None:
+            colon += question + 1
+            first = expression[question + 1:colon].strip()
+            second = expression[colon + 1:].strip()
+            if first != second:
+                swapped = expression[:question + 1] + " " + second + " : " + first
+                return code[:start] + swapped + code[end:]
+    for match in re.finditer(r"([\w.]+(?:\[[^\]]*\])?) (-|<|>) ([\w.']+(?:\[[^\]]*\])?)(?! ?=)", expression):
+        if match.group(1) == match.group(3) or literal_rank(expression, match.start()) != 0:
+            continue
+        swapped = f"{match.group(3)} {match.group(2)} {match.group(1)}"
+        return code[:start] + expression[:match.start()] + swapped + expression[match.end():] + code[end:]
+    return None
+
+
+def op_off_by_one(code):
+    span = expression_span(code)
+    if not span:
+        return None
+    start, end = span
+    expression = code[start:end]
+    ranked = [(literal_rank(expression, found.start()), found) for found in LITERAL.finditer(expression)]
+    ranked = sorted((item for item in ranked if item[0] is not None), key=lambda item: (item[0], item[1].start()))
+    for _, match in ranked:
+        if match.group(4) is not None:
+            value = int(match.group(4))
+            new = str(value + 1)
+        else:
+            width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
+            value = int(digits, {"b": 2, "d": 10, "h": 16}[base])
+            value = value + 1 if value + 1 < (1 << width) else value - 1
+            digits = {"b": format(value, "b"), "d": str(value), "h": format(value, "x")}[base]
+            new = f"{width}'{base}{digits}"
+        return code[:start] + expression[:match.start()] + new + expression[match.end():] + code[end:]
+    return None
+
+
+def op_dropped(code):
+    span = expression_span(code)
+    if not span:
+        return None
+    start, end = span
+    expression = code[start:end]
+    best = None
+    index = 0
+    depth = 0
+    while index < len(expression):
+        char = expression[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        for op in BINARY:
+            if expression.startswith(op, index):
+                operand_end = balanced_end(expression, index + len(op))
+                if best is None or depth < best[0]:
+                    best = (depth, index, operand_end)
+                break
+        index += 1
+    if best is None:
+        return None
+    _, op_start, op_end = best
+    return code[:start] + expression[:op_start] + expression[op_end:] + code[end:]
+
+
+def op_stuck(code):
+    condition = if_condition(code)
+    if condition:
+        start, end = condition
+        return code[:start] + "1'b1" + code[end:]
+    assigned = assignment(code)
+    if not assigned:
+        return None
+    target, kind, start, end = assigned
+    if kind == "<=":
+        if code[start:end].strip() == target:
+            return None
+        return code[:start] + target + code[end:]
+    if not (is_control(target) or re.search(r"&&|\|\||[!=]=|!", code[start:end])):
+        return None
+    return code[:start] + "1'b1" + code[end:]
+
+
+APPLY = dict(zip(OPERATORS, [op_inverted, op_swapped, op_off_by_one, op_dropped, op_stuck]))
+
+
+def mutate(text, used):
+    """The applicable operator used least so far, in the order of OPERATORS on a tie."""
+    code, comment = split_comment(text)
+    for operator in sorted(OPERATORS, key=lambda name: used.get(name, 0)):
+        after = APPLY[operator](code)
+        if after is not None and after != code:
+            return operator, after.rstrip() + (" " + comment if comment else "")
+    return None, None
+
+
+# the table
+
+def read_table(path=TABLE):
+    if not path.exists():
+        return [], None
+    lines = path.read_text().splitlines()
+    seed = None
+    for line in lines:
+        match = re.search(r"\(seed (\S+)\)", line)
+        if line.startswith("#") and match:
+            seed = match.group(1)
+    body = "\n".join(line for line in lines if not line.startswith("#"))
+    rows = list(csv.DictReader(io.StringIO(body)))
+    for row in rows:
+        if list(row) != FIELDS:
+            raise SystemExit(f"error: {path} does not have the columns {','.join(FIELDS)}")
+    return rows, seed
+
+
+def write_table(rows, seed, path=TABLE):
+    out = io.StringIO()
+    out.write(HEADER.format(seed=seed))
+    writer = csv.DictWriter(out, FIELDS, lineterminator="\n")
+    writer.writeheader()
+    writer.writerows(rows)
+    path.write_text(out.getvalue())
+
+
+def rtl_files():
+    return sorted(path for path in (ROOT / "rtl").glob("*/*.v") if path.parent.name != "include")
+
+
+def default_test(relative):
+    return DEFAULT_TESTS.get(relative) or DEFAULT_TESTS.get(str(pathlib.PurePath(relative).parent), "")
+
+
+def shuffled(lines, seed):
+    with tempfile.TemporaryFile() as source:
+        source.write((seed + "\n").encode() * 200000)
+        source.seek(0)
+        result = subprocess.run(["shuf", f"--random-source=/dev/fd/{source.fileno()}"], input="\n".join(lines) + "\n",
+                                capture_output=True, text=True, check=True, pass_fds=(source.fileno(),))
+    return result.stdout.splitlines()
+
+
+def draw(arguments):
+    rows, seed = read_table()
+    seed = seed or arguments.seed
+    taken = {(row["file"], row["before"]) for row in rows}
+    pools = {"control": [], "data": []}
+    for path in rtl_files():
+        relative = str(path.relative_to(ROOT))
+        in_block = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if "/*" in text:
+                in_block = "*/" not in text
+                continue
+            if in_block:
+                in_block = "*/" not in text
+                continue
+            code, _ = split_comment(text)
+            if not is_candidate(code) or (relative, text) in taken:
+                continue
+            kind = "control" if is_control(code) else "data"
+            pools[kind].append(f"{relative}:{number}")
+    order = {kind: shuffled(pool, seed) for kind, pool in pools.items()}
+    counts = {kind: sum(row["class"] == kind for row in rows) for kind in pools}
+    used = {name: sum(row["operator"] == name for row in rows) for name in OPERATORS}
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    added = 0
+    while added < arguments.count:
+        kind = "control" if counts["control"] <= counts["data"] else "data"
+        if not order[kind]:
+            raise SystemExit(f"error: no {kind} line is left to draw")
+        relative, number = order[kind].pop(0).rsplit(":", 1)
+        text = (ROOT / relative).read_text().splitlines()[int(number) - 1]
+        operator, after = mutate(text, used)
+        if operator is None:
+            continue
+        indent = text[:len(text) - len(text.lstrip())]
+        rows.append({"id": f"m{next_id:02d}", "file": relative, "line": number, "class": kind, "operator": operator,
+                     "test": default_test(relative), "before": text, "after": indent + after.lstrip(), "result": ""})
+        counts[kind] += 1
+        used[operator] += 1
+        next_id += 1
+        added += 1
+    write_table(rows, seed)
+    print(f"{added} rows added to {TABLE.relative_to(ROOT)}, {len(rows)} in all")
+
+
+# one row's run
+
+def find_row(identifier):
+    rows, _ = read_table()
+    for row in rows:
+        if row["id"] == identifier:
+            return row
+    raise SystemExit(f"error: no row {identifier} in {TABLE}")
+
+
+def prepare(arguments):
+    row = find_row(arguments.id)
+    folder = pathlib.Path(arguments.folder)
+    if folder.exists():
+        for entry in COPIED:
+            target = folder / entry
+            if target.is_dir():
+                shutil.rmtree(target)
+            elif target.exists():
+                target.unlink()
+    folder.mkdir(parents=True, exist_ok=True)
+    for name in ("verdict", "build/" + row["test"]):
+        target = folder / name
+        if target.is_dir():
+            shutil.rmtree(target)
+        elif target.exists():
+            target.unlink()
+    for entry in COPIED:
+        source = ROOT / entry
+        if source.is_dir():
+            shutil.copytree(source, folder / entry, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source, folder / entry)
+
+    # the row's text must still be in the file; the line number is only where to look first
+    path = folder / row["file"]
+    lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+    hint = int(row["line"]) - 1
+    matches = [index for index, line in enumerate(lines) if line.rstrip("\n") == row["before"]]
+    if not matches:
+        (folder / "verdict").write_text("gone\tthe line is no longer in the file\n")
+        print(f"mutant {row['id']}  gone")
+        return
+    index = min(matches, key=lambda found: abs(found - hint))
+    lines[index] = row["after"] + "\n"
+    path.write_text("".join(lines))
+    note = f" (line {index + 1})" if index != hint else ""
+    print(f"mutant {row['id']}  planted in {row['file']}{note}")
+
+
+def judge(arguments):
+    sys.path.insert(0, str(ROOT / "tools"))
+    import results
+
+    row = find_row(arguments.id)
+    folder = pathlib.Path(arguments.folder)
+    verdict_file = folder / "verdict"
+    if verdict_file.exists():
+        verdict, detail = verdict_file.read_text().rstrip("\n").split("\t", 1)
+    else:
+        verdict, detail = classify(results, row, folder)
+        verdict_file.write_text(f"{verdict}\t{detail}\n")
+    seconds = folder / "build" / row["test"] / "verilator" / "seconds"
+    took = f"  {seconds.read_text().strip()} s" if seconds.exists() else ""
+    print(f"mutant {row['id']}  {row['test']}  {verdict}{took}  {detail}")
+
+
+def classify(results, row, folder):
+    run = folder / "build" / row["test"] / "verilator"
+    rc_file = run / "rc"
+    if not rc_file.exists():
+        return "no result", "the test left no exit status"
+    rc = rc_file.read_text().strip()
+    if rc == "build":
+        return "no build", f"see {run.parent.relative_to(folder)}/verilator/build.log"
+    if rc in ("124", "137"):
+        return "timed out", f"exit {rc} after the wall-clock limit"
+    problems = []
+    known = results.read_known_issues(ROOT / "dv" / "known_issues.txt", problems)
+    outcomes = results.read_run(f"{row['test']}:verilator:{run}")
+    cases = [outcome for outcome in outcomes if outcome.name != row["test"]]
+    run_failures = [outcome for outcome in outcomes if outcome.name == row["test"]]
+    killers = [outcome for outcome in cases
+               if outcome.status == "failed" and not results.known_reason(known, outcome.name)]
+    if killers:
+        return "killed", f"{killers[0].name}: {killers[0].message}"
+    if run_failures:
+        return "no result", run_failures[0].message
+    if not any(outcome.status == "passed" for outcome in cases):
+        return "no result", "no test passed or failed"
+    return "survived", f"{sum(outcome.status == 'passed' for outcome in cases)} tests passed"
+
+
+def report(arguments):
+    rows, _ = read_table()
+    folder = pathlib.Path(arguments.folder)
+    problems = []
+    waived = 0
+    lines = ["id,file,test,verdict,seconds,result,detail"]
+    counts = {}
+    for row in rows:
+        run = folder / row["id"]
+        verdict_file = run / "verdict"
+        if verdict_file.exists():
+            verdict, detail = verdict_file.read_text().rstrip("\n").split("\t", 1)
+        else:
+            verdict, detail = "not run", ""
+        seconds_file = run / "build" / row["test"] / "verilator" / "seconds"
+        seconds = seconds_file.read_text().strip() if seconds_file.exists() else ""
+        result = row["result"].strip()
+        counts[verdict] = counts.get(verdict, 0) + 1
+        if result.startswith("waived"):
+            waived += 1
+            if not re.match(r"waived: \S", result):
+                problems.append(f"{row['id']} is waived without a reason")
+        if verdict == "killed":
+            if result.startswith("equivalent"):
+                problems.append(f"{row['id']} is listed as equivalent but its test killed it")
+        elif verdict == "survived":
+            if result.startswith("equivalent"):
+                check = run / "equivalence"
+                if not (check.exists() and check.read_text().startswith("pass")):
+                    problems.append(f"{row['id']} survived and its equivalence check did not pass")
+            elif not result.startswith("waived"):
+                problems.append(f"{row['id']} survived {row['test']} and is neither shown equivalent nor waived")
+        elif verdict == "gone":
+            problems.append(f"{row['id']} is gone from {row['file']}, so the row must leave the table")
+        elif verdict == "no build":
+            problems.append(f"{row['id']} does not build, so the row must leave the table")
+        else:
+            problems.append(f"{row['id']} could not be run: {verdict} {detail}".rstrip())
+        writer = io.StringIO()
+        csv.writer(writer, lineterminator="").writerow(
+            [row["id"], row["file"], row["test"], verdict, seconds, result, detail])
+        lines.append(writer.getvalue())
+    if waived > MAX_WAIVED:
+        problems.append(f"{waived} rows are waived, more than {MAX_WAIVED}")
+    (folder / "results.csv").write_text("\n".join(lines) + "\n")
+    summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
+    print(f"mutants: {len(rows)} rows: {summary}")
+    for problem in problems:
+        print(f"error: {problem}")
+    print(f"results in {folder / 'results.csv'}")
+    return 1 if problems or not rows else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    commands = parser.add_subparsers(dest="command", required=True)
+    command = commands.add_parser("draw")
+    command.add_argument("--count", type=int, default=30)
+    command.add_argument("--seed", default="karpathos")
+    commands.add_parser("ids")
+    for name in ("prepare", "judge"):
+        command = commands.add_parser(name)
+        command.add_argument("id")
+        command.add_argument("folder")
+    command = commands.add_parser("report")
+    command.add_argument("folder")
+    arguments = parser.parse_args()
+
+    if arguments.command == "draw":
+        draw(arguments)
+    elif arguments.command == "ids":
+        print(" ".join(f"{row['id']}:{row['test']}" for row in read_table()[0]))
+    elif arguments.command == "prepare":
+        prepare(arguments)
+    elif arguments.command == "judge":
+        judge(arguments)
+    else:
+        return report(arguments)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,34 @@
+# Planted faults from dv/mutants/mutants.csv, each in its own copy of the tree.
+# Every copy builds one Verilator model and runs the row's test in it.
+
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_SCRIPT := dv/mutants/mutants.py
+MUTANT_TIMEOUT ?= 900
+
+# the table is read only when a mutant target is asked for
+ifneq ($(filter mutants mutant-%,$(MAKECMDGOALS)),)
+MUTANT_ROWS := $(shell $(PYTHON) $(MUTANT_SCRIPT) ids)
+ifeq ($(MUTANT_ROWS),)
+$(error no row can be read from dv/mutants/mutants.csv)
+endif
+endif
+
+# A copy takes the shared venv and ccache but not the runtime model, which the
+# copy would otherwise build first. A failed make in the copy is judged from the
+# run's own files, so its exit status is not used here.
+define mutant_run
+.PHONY: mutant-$(1)
+mutant-$(1): | sim-tools
+	@$(PYTHON) $(MUTANT_SCRIPT) prepare $(1) $(MUTANT_DIR)/$(1)
+	@if [ ! -f $(MUTANT_DIR)/$(1)/verdict ]; then \
+	  $(MAKE) --no-print-directory -C $(MUTANT_DIR)/$(1) VENV=$(abspath $(VENV)) \
+	    CCACHE_DIR=$(abspath $(BUILD))/ccache VERILATOR_PRIME= TEST_TIMEOUT=$(MUTANT_TIMEOUT) \
+	    run.$(2).verilator > $(MUTANT_DIR)/$(1)/make.log 2>&1 || true; fi
+	@$(PYTHON) $(MUTANT_SCRIPT) judge $(1) $(MUTANT_DIR)/$(1)
+endef
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_run,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
+
+.PHONY: mutants
+mutants: $(foreach row,$(MUTANT_ROWS),mutant-$(word 1,$(subst :, ,$(row))))
+	@$(PYTHON) $(MUTANT_SCRIPT) report $(MUTANT_DIR)
