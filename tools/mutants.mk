@@ -4,6 +4,7 @@
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_SCRIPT := dv/mutants/mutants.py
 MUTANT_TIMEOUT ?= 900
+MUTANT_EQY_JOBS ?= 2
 
 # the table is read only when a mutant target is asked for
 ifneq ($(filter mutants mutant-%,$(MAKECMDGOALS)),)
@@ -18,17 +19,21 @@ endif
 # run's own files, so its exit status is not used here.
 define mutant_run
 .PHONY: mutant-$(1)
-mutant-$(1): | sim-tools
+mutant-$(1): | sim-tools mutant-tools
 	@$(PYTHON) $(MUTANT_SCRIPT) prepare $(1) $(MUTANT_DIR)/$(1)
 	@if [ ! -f $(MUTANT_DIR)/$(1)/verdict ]; then \
 	  $(MAKE) --no-print-directory -C $(MUTANT_DIR)/$(1) VENV=$(abspath $(VENV)) \
 	    CCACHE_DIR=$(abspath $(BUILD))/ccache VERILATOR_PRIME= TEST_TIMEOUT=$(MUTANT_TIMEOUT) \
 	    run.$(2).verilator > $(MUTANT_DIR)/$(1)/make.log 2>&1 || true; fi
-	@$(PYTHON) $(MUTANT_SCRIPT) judge $(1) $(MUTANT_DIR)/$(1)
+	@$(PYTHON) $(MUTANT_SCRIPT) judge --jobs $(MUTANT_EQY_JOBS) $(1) $(MUTANT_DIR)/$(1)
 endef
 
 $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_run,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
 
-.PHONY: mutants
+.PHONY: mutants mutant-tools
+mutant-tools:
+	@for tool in shuf eqy; do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; done
+
 mutants: $(foreach row,$(MUTANT_ROWS),mutant-$(word 1,$(subst :, ,$(row))))
 	@$(PYTHON) $(MUTANT_SCRIPT) report $(MUTANT_DIR)

@@ -16,12 +16,13 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 FIELDS = ["id", "file", "line", "class", "operator", "test", "before", "after", "result"]
 OPERATORS = ["inverted condition", "swapped operand", "off-by-one constant", "dropped term", "stuck enable"]
-COPIED = ["Makefile", "requirements-dv.txt", "rtl", "dv", "tools"]
+COPIED = ["Makefile", "requirements-dv.txt", "rtl", "include", "doc", "dv", "tools"]
 MAX_WAIVED = 2
 
 HEADER = """\
@@ -425,12 +426,13 @@ def prepare(arguments):
             elif target.exists():
                 target.unlink()
     folder.mkdir(parents=True, exist_ok=True)
-    for name in ("verdict", "build/" + row["test"]):
+    for name in ("verdict", "equivalence", "eqy", "start", "seconds", "build/" + row["test"]):
         target = folder / name
         if target.is_dir():
             shutil.rmtree(target)
         elif target.exists():
             target.unlink()
+    (folder / "start").write_text(f"{time.time():.0f}\n")
     for entry in COPIED:
         source = ROOT / entry
         if source.is_dir():
@@ -454,6 +456,42 @@ def prepare(arguments):
     print(f"mutant {row['id']}  planted in {row['file']}{note}")
 
 
+EQUIVALENCE = """\
+[gold]
+{others}read_verilog -sv {includes} {gold}
+prep -top {top}
+
+[gate]
+{others}read_verilog -sv {includes} {gate}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def check_equivalence(row, folder, jobs):
+    """Prove the planted module equal to the original at its default parameters."""
+    gold = ROOT / row["file"]
+    gate = (folder / row["file"]).resolve()
+    match = re.search(r"^module\s+(\w+)", gold.read_text(), re.MULTILINE)
+    # only the modules it instantiates are read, as black boxes
+    used = set(re.findall(r"^\s*(kp_\w+)\s+(?:#|u_|g_|\w+\s*\()", gold.read_text(), re.MULTILINE))
+    others = " ".join(str(path) for path in rtl_files() if path.stem in used and path != gold)
+    includes = f"-I {ROOT / 'rtl' / 'include'} -I {gold.parent}"
+    work = folder / "eqy"
+    work.mkdir(exist_ok=True)
+    config = work / f"{row['id']}.eqy"
+    others = f"read_verilog -sv {includes} -lib {others}\n" if others else ""
+    config.write_text(EQUIVALENCE.format(includes=includes, others=others, gold=gold, gate=gate, top=match.group(1)))
+    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(work / "run"), str(config)],
+                            capture_output=True, text=True)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    passed = result.returncode == 0 and "DONE (PASS" in result.stdout
+    return passed, f"{'pass' if passed else 'fail'}\teqy on {match.group(1)}, exit {result.returncode}"
+
+
 def judge(arguments):
     sys.path.insert(0, str(ROOT / "tools"))
     import results
@@ -466,7 +504,14 @@ def judge(arguments):
     else:
         verdict, detail = classify(results, row, folder)
         verdict_file.write_text(f"{verdict}\t{detail}\n")
-    seconds = folder / "build" / row["test"] / "verilator" / "seconds"
+    if verdict == "survived" and row["result"].startswith("equivalent"):
+        passed, line = check_equivalence(row, folder, arguments.jobs)
+        (folder / "equivalence").write_text(line + "\n")
+        detail += f"; equivalence {'shown' if passed else 'not shown'} by eqy"
+    start = folder / "start"
+    if start.exists() and not (folder / "seconds").exists():
+        (folder / "seconds").write_text(f"{time.time() - float(start.read_text()):.0f}\n")
+    seconds = folder / "seconds"
     took = f"  {seconds.read_text().strip()} s" if seconds.exists() else ""
     print(f"mutant {row['id']}  {row['test']}  {verdict}{took}  {detail}")
 
@@ -490,6 +535,12 @@ def classify(results, row, folder):
                if outcome.status == "failed" and not results.known_reason(known, outcome.name)]
     if killers:
         return "killed", f"{killers[0].name}: {killers[0].message}"
+    # Verilator can end at a failed assertion before cocotb writes its results
+    log = run / "sim.log"
+    if log.exists():
+        for line in log.read_text(errors="replace").splitlines():
+            if "Assertion failed" in line:
+                return "killed", line.strip()
     if run_failures:
         return "no result", run_failures[0].message
     if not any(outcome.status == "passed" for outcome in cases):
@@ -511,7 +562,7 @@ def report(arguments):
             verdict, detail = verdict_file.read_text().rstrip("\n").split("\t", 1)
         else:
             verdict, detail = "not run", ""
-        seconds_file = run / "build" / row["test"] / "verilator" / "seconds"
+        seconds_file = run / "seconds"
         seconds = seconds_file.read_text().strip() if seconds_file.exists() else ""
         result = row["result"].strip()
         counts[verdict] = counts.get(verdict, 0) + 1
@@ -561,6 +612,7 @@ def main():
         command = commands.add_parser(name)
         command.add_argument("id")
         command.add_argument("folder")
+    command.add_argument("--jobs", type=int, default=1)
     command = commands.add_parser("report")
     command.add_argument("folder")
     arguments = parser.parse_args()
