@@ -6,9 +6,13 @@ module kp_link_free_chk #(
     input logic rst_n,
     input logic fl_sleep,
     input logic fl_pop,
+    input logic [$clog2(ROWS)-1:0] fl_head,
     input logic fl_push0_valid,
+    input logic [$clog2(ROWS)-1:0] fl_push0_row,
     input logic fl_push1_valid,
+    input logic [$clog2(ROWS)-1:0] fl_push1_row,
     input logic fl_push1_room,
+    input logic fl_parity_err,
     input logic [1:0] head_count_q,
     input logic [$clog2(PUSH_DEPTH+1)-1:0] push_count_q,
     input logic [$clog2(PUSH_DEPTH+1)-1:0] push_next_count,
@@ -19,6 +23,40 @@ module kp_link_free_chk #(
     input logic ram_read,
     input logic ram_write
 );
+
+  // rows handed out and not yet freed
+  logic [ROWS-1:0] allocated;
+  logic [$clog2(ROWS):0] allocated_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated <= '0;
+      allocated_count <= '0;
+    end else begin
+      if (fl_pop) allocated[fl_head] <= 1'b1;
+      if (fl_push0_valid) allocated[fl_push0_row] <= 1'b0;
+      if (fl_push1_valid) allocated[fl_push1_row] <= 1'b0;
+      allocated_count <= allocated_count + ($clog2(ROWS) + 1)'(fl_pop)
+          - ($clog2(ROWS) + 1)'(fl_push0_valid) - ($clog2(ROWS) + 1)'(fl_push1_valid);
+    end
+  end
+
+  // a row is popped only while free and pushed only while allocated, once
+  a_pop_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_pop |-> !allocated[fl_head]);
+
+  a_push0_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_push0_valid |-> allocated[fl_push0_row]);
+
+  a_push1_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_push1_valid |-> allocated[fl_push1_row]);
+
+  a_pushes_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_push0_valid && fl_push1_valid |-> fl_push0_row != fl_push1_row);
+
+  a_alloc_count :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_q == allocated_count);
 
   // every row of the bank is either allocated or in exactly one part of the free list
   a_conserve :
@@ -34,6 +72,21 @@ module kp_link_free_chk #(
 
   a_rollback_room :
   assert property (@(posedge clk) disable iff (!rst_n) fl_push1_valid |-> fl_push1_room);
+
+  a_push_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(push_count_q) <= PUSH_DEPTH);
+
+  a_push1_room_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_push1_room == (32'(push_count_q) <= PUSH_DEPTH - 2));
+
+  a_bump_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(bump_q) <= ROWS);
+
+  a_read_below_top :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |-> 32'(stack_count_q) < ROWS);
+
+  a_no_parity_err :
+  assert property (@(posedge clk) disable iff (!rst_n) !fl_parity_err);
 
   a_head_bound :
   assert property (@(posedge clk) disable iff (!rst_n) head_count_q <= 2'd2);
@@ -56,9 +109,13 @@ bind kp_link_free kp_link_free_chk #(
     .rst_n(rst_n),
     .fl_sleep(fl_sleep),
     .fl_pop(fl_pop),
+    .fl_head(fl_head),
     .fl_push0_valid(fl_push0_valid),
+    .fl_push0_row(fl_push0_row),
     .fl_push1_valid(fl_push1_valid),
+    .fl_push1_row(fl_push1_row),
     .fl_push1_room(fl_push1_room),
+    .fl_parity_err(fl_parity_err),
     .head_count_q(head_count_q),
     .push_count_q(push_count_q),
     .push_next_count(push_next_count),
