@@ -1,0 +1,255 @@
+from dataclasses import dataclass, field
+
+from . import regs
+from .model import KpModel, ceil_div
+
+HOST_STAGE_CELLS = 16
+QUANTUM_BITS = 512
+PFC_WIRE_BYTES = 84
+PACKING_BYTES = 85
+CELL_BYTES = 64
+
+
+def headroom_allowance(max_frame, delay_bytes):
+    """Cells one lossless priority needs after its crossing, by the headroom sizing rule."""
+    return 2 * ceil_div(max_frame, CELL_BYTES) + 2 * ceil_div(delay_bytes + PFC_WIRE_BYTES, PACKING_BYTES)
+
+
+def delay_bytes(response_cycles, cable_cycles, wire_bytes_per_cycle):
+    """Wire bytes during the partner's response delay and the cable delay both ways."""
+    return int(-(-(response_cycles + 2 * cable_cycles) * wire_bytes_per_cycle // 1))
+
+
+def largest_response(budget_cells, priorities, max_frame, cable_cycles, wire_bytes_per_cycle):
+    """Longest response delay in cycles whose headroom for every lossless priority fits budget_cells."""
+    per_priority = budget_cells // priorities
+    pairs = (per_priority - 2 * ceil_div(max_frame, CELL_BYTES)) // 2
+    wire_bytes = pairs * PACKING_BYTES - PFC_WIRE_BYTES
+    return int(wire_bytes / wire_bytes_per_cycle) - 2 * cable_cycles
+
+
+@dataclass
+class Shadow:
+    """One lossless queue's accounting and XOFF state on one bound of the release times."""
+    floor_used: int = 0
+    shared_used: int = 0
+    hdrm_used: int = 0
+    xoff: bool = False
+    since: int = 0
+    exit_cycle: int = 0
+    entries: int = 0
+    exits: int = 0
+
+    @property
+    def occupancy(self):
+        return self.floor_used + self.shared_used + self.hdrm_used
+
+    def release(self, count):
+        for _ in range(count):
+            if self.hdrm_used:
+                self.hdrm_used -= 1
+            elif self.shared_used:
+                self.shared_used -= 1
+            elif self.floor_used:
+                self.floor_used -= 1
+
+
+@dataclass
+class QueueTrack:
+    readable: int = 0
+    taken: int = 0
+    early: int = 0
+    crossings: list = field(default_factory=list)
+
+
+class StagedModel(KpModel):
+    """The model with cells released when the host output reads them, which the testbench reports.
+
+    The block reads a cell out toward the host up to HOST_STAGE_CELLS cells before the host takes it, so a
+    queue's occupancy lies between two bounds. The model's own queues follow the earliest release (low
+    bound), and a shadow per queue follows release at the host's take (high bound). A queue is known to
+    be in XOFF when the low bound is, and known to be out of XOFF when the high bound is.
+    """
+
+    def __init__(self, num_ports=1):
+        self.tracks = {}
+        self.high = {}
+        self.transition_listener = None
+        self.cycle = 0
+        super().__init__(num_ports)
+
+    def reset(self):
+        super().reset()
+        self.tracks = {qid: QueueTrack() for qid in range(8 * self.num_ports)}
+        self.high = {qid: Shadow() for qid in range(8 * self.num_ports)}
+        self.head = None
+        self.parked = {prio: [] for prio in range(8)}
+
+    def lossless(self, port, prio):
+        return bool((self.port_cfg(port, regs.P_CFG) >> (8 + prio)) & 1)
+
+    # admission, with the charge split kept for the high bound
+    def _admit(self, port, hdr, aprio, cells, now_us):
+        qid = 8 * port + aprio
+        queue = self.queues[qid]
+        floor_before = queue.floor_used
+        outcome = super()._admit(port, hdr, aprio, cells, now_us)
+        if outcome.admitted:
+            self._charge_high(port, aprio, cells, queue.floor_used - floor_before)
+        return outcome
+
+    def _charge_high(self, port, prio, cells, low_floor):
+        qid = 8 * port + prio
+        high = self.high[qid]
+        floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
+        to_floor = min(cells, max(floor - high.floor_used, 0))
+        rest = cells - to_floor
+        shared_total = sum(queue.shared_used for queue in self.queues)
+        free = max(self.cfg(regs.SHARED_POOL) - shared_total, 0)
+        alpha = self.queue_cfg(port, prio, regs.Q_ALPHA)
+        alpha = alpha - 16 if alpha & 8 else alpha
+        threshold = min(free << alpha if alpha >= 0 else free >> -alpha, 32767)
+        shared_ok = rest == 0 or (rest <= free and high.shared_used < threshold)
+        lossless = self.lossless(port, prio)
+        to_headroom = lossless and rest > 0 and (high.xoff or not shared_ok)
+        high.floor_used += to_floor
+        if to_headroom:
+            high.hdrm_used += rest
+        else:
+            high.shared_used += rest
+        if lossless and (high.occupancy > floor + self.queue_cfg(port, prio, regs.Q_XOFF) or to_headroom):
+            self._set_high(qid, True)
+
+    def _set_high(self, qid, state):
+        high = self.high[qid]
+        if high.xoff == state:
+            return
+        high.xoff = state
+        high.since = self.cycle
+        if state:
+            high.entries += 1
+        else:
+            high.exits += 1
+            high.exit_cycle = self.cycle
+        if self.transition_listener is not None:
+            self.transition_listener(qid, "high", state)
+
+    def _set_xoff(self, queue, state):
+        changed = queue.xoff != state
+        super()._set_xoff(queue, state)
+        if changed:
+            queue.since = self.cycle
+            if self.transition_listener is not None:
+                self.transition_listener(8 * queue.port + queue.prio, "low", state)
+
+    def _high_leave_check(self, qid):
+        high = self.high[qid]
+        port, prio = divmod(qid, 8)
+        if high.xoff and not high.hdrm_used:
+            floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
+            if high.occupancy < floor + self.queue_cfg(port, prio, regs.Q_XON):
+                self._set_high(qid, False)
+
+    def write(self, addr, value):
+        super().write(addr, value)
+        if regs.DRR_QUANTUM <= (addr & 0xFFFC) < regs.DRR_QUANTUM + 32 or (addr & 0xFFFC) == regs.STRICT_MASK:
+            for prio in range(8):
+                if self.served(prio):
+                    for port, aprio, cells in self.parked[prio]:
+                        self.tracks[8 * port + aprio].readable += cells
+                    self.parked[prio] = []
+            self._sync_low()
+        for port in range(self.num_ports):
+            if (addr & 0xFFFC) == regs.port_reg(port, regs.P_CFG):
+                for prio in range(8):
+                    if not (value >> (8 + prio)) & 1:
+                        self._set_high(8 * port + prio, False)
+
+    # drop mode, entered when the block's watchdog is seen to fire
+    def enter_drop_mode(self, port, prio):
+        queue = self.queues[8 * port + prio]
+        queue.drop_mode = True
+        self._set_xoff(queue, False)
+        self._set_high(8 * port + prio, False)
+        self.global_stats["STORM"] += 1
+        self.int_status |= 1 << regs.INT_STORM
+
+    def _release_cell(self, port, queue):
+        super()._release_cell(port, queue)
+        self._drop_mode_end(8 * port + queue.prio)
+
+    def _drop_mode_end(self, qid):
+        queue = self.queues[qid]
+        if queue.drop_mode and queue.occupancy == 0 and self.high[qid].occupancy == 0:
+            queue.drop_mode = False
+
+    # release points, reported by the testbench
+    def served(self, qprio):
+        """A scheduling priority with a quantum of 0 and no strict bit is never read."""
+        strict = (self.regs[regs.STRICT_MASK] >> qprio) & 1
+        return bool(strict or self.regs[regs.DRR_QUANTUM + 4 * qprio])
+
+    def frame_readable(self, port, prio, qprio, cells):
+        """A forwarded frame has its last cell in the buffer, so the host output may read it."""
+        if not self.served(qprio):
+            self.parked[qprio].append((port, prio, cells))
+            return
+        self.tracks[8 * port + prio].readable += cells
+        self._sync_low()
+
+    def set_head(self, head):
+        """(qid, cells not yet taken) of the packet at the host output, or None when none is shown."""
+        self.head = head
+        self._sync_low()
+
+    def cell_taken(self, port, prio, count=1):
+        """The host took count cells of a packet of queue (port, prio)."""
+        qid = 8 * port + prio
+        self.tracks[qid].taken += count
+        self.high[qid].release(count)
+        self._high_leave_check(qid)
+        self._sync_low()
+        self._drop_mode_end(qid)
+
+    def _stage_budget(self, qid):
+        if self.head is None:
+            return HOST_STAGE_CELLS
+        head_qid, remaining = self.head
+        if qid == head_qid:
+            return HOST_STAGE_CELLS
+        return max(HOST_STAGE_CELLS - remaining, 0)
+
+    def _sync_low(self):
+        for qid, track in self.tracks.items():
+            if track.readable == track.taken and track.early == track.taken:
+                continue
+            target = track.taken + min(self._stage_budget(qid), track.readable - track.taken)
+            if target > track.early:
+                port, prio = divmod(qid, 8)
+                for _ in range(target - track.early):
+                    self._release_cell(port, self.queues[qid])
+                track.early = target
+
+    def delivered(self, meta, cells_used):
+        """Packet complete at the host; its cells were released as they were read."""
+        self.buffered -= 1
+        self.global_stats["HOST_PKTS"] += 1
+
+    def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False, aborted=False):
+        outcome = super().receive(port, frame, fcs_error, now_us, in_progress, aborted)
+        if outcome.forwarded:
+            surplus = outcome.meta.cells - outcome.cells_used
+            if surplus > 0:
+                self.high[8 * port + outcome.meta.aprio].release(surplus)
+        return outcome
+
+    # state as the block may hold it
+    def known_xoff(self, port, prio):
+        return self.queues[8 * port + prio].xoff
+
+    def known_xon(self, port, prio):
+        return not self.high[8 * port + prio].xoff
+
+    def last_change(self, port, prio):
+        qid = 8 * port + prio
+        return max(getattr(self.queues[qid], "since", 0), self.high[qid].since)
