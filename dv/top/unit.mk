@@ -9,14 +9,6 @@ $(foreach test,$(TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
 $(foreach test,$(TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
 
-# lossless priority with a pausing link partner; on Verilator only, because the
-# partner model steps every cycle in Python and the run takes minutes
-TESTS += top_pfc_partner
-top_pfc_partner.TOP := kp_top
-top_pfc_partner.SOURCES := rtl/kp1.f
-top_pfc_partner.PARAMS := NUM_PORTS=1 MAC_W=512
-top_pfc_partner.MODULE := test_top_pfc_partner
-
 # four ports merged into the host stream
 KP4_TOP_TESTS := kp4_merge
 
@@ -27,3 +19,17 @@ $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
+
+# lossless priorities with a pausing link partner; on Verilator only, because the
+# partner model and the checks step every cycle in Python and a run takes minutes
+PFC_TESTS := pfc_partner pfc_partner_long pfc_corners
+PFC_KP4_TESTS := pfc_partner_kp4 pfc_partner_kp4_long pfc_corners_kp4
+
+TESTS += $(addprefix top_,$(PFC_TESTS) $(PFC_KP4_TESTS))
+
+$(foreach test,$(PFC_TESTS) $(PFC_KP4_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(PFC_TESTS) $(PFC_KP4_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(PFC_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
+$(foreach test,$(PFC_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(PFC_KP4_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
+$(foreach test,$(PFC_KP4_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))

@@ -1,0 +1,257 @@
+import random
+
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from kpenv import regs
+from kppartner import QP_FOUR, QP_PLAIN, SETTLE, Traffic, finish_lossless
+
+FRAME = 1000
+FRAME_CELLS = -(-(FRAME + 4) // 64)
+
+
+async def wait_until(env, condition, max_cycles, step=16):
+    for _ in range(max_cycles // step):
+        if condition():
+            return True
+        await ClockCycles(env.dut.clk, step)
+    return condition()
+
+
+async def fill_below(env, traffic, port, prio, floor, xoff, extra=0):
+    """Frames that leave the queue one frame below its XOFF threshold, plus extra frames."""
+    count = (floor + xoff) // FRAME_CELLS + extra
+    qpn = QP_PLAIN if prio == 3 else QP_FOUR
+    for _ in range(count):
+        env.partners[port].add(prio, traffic.roce(qpn, prio, length=FRAME))
+    return count
+
+
+async def crossing_at_refresh(dut, make_env, setup, max_frame, floor, xoff, refresh=2000, port=0):
+    held = 3
+    others = (4, 5, 6, 7, 1, 2)
+    offsets = (-2, -1, 0, 0, 1, 2)
+    lossless = (held,) + others
+    env, headroom = make_env(dut, 502, 0, lossless=lossless, refresh=refresh, grant_delay=lambda _: 0)
+    env.grant_delay_max = 0
+    traffic = Traffic(random.Random(502), max_frame)
+
+    async def body():
+        # no lossless priority is served, so every occupancy is exact
+        await setup(env, headroom, refresh=refresh, quanta={prio: 0 for prio in lossless})
+
+        # the held priority into XOFF gives the request latency of a lone crossing
+        await fill_below(env, traffic, port, held, floor, xoff, extra=2)
+        await env.pending_partner()
+        lone = [c for c in env.crossings if c.prio == held and c.bound == "low"]
+        await wait_until(env, lambda: lone and lone[0].latency is not None, 4000)
+        if not lone or lone[0].latency is None:
+            env.error("priority 3 never crossed XOFF")
+            env.check()
+        latency = lone[0].latency
+        header_beat = env.header_beat(lone[0].record)
+
+        # every other priority one frame below its threshold
+        for prio in others:
+            await fill_below(env, traffic, port, prio, floor, xoff)
+        await env.pending_partner()
+        await ClockCycles(dut.clk, 200)
+        for prio in others:
+            queue = env.model.queues[8 * port + prio]
+            if queue.xoff or queue.occupancy + FRAME_CELLS <= floor + xoff:
+                env.error(f"priority {prio} at {queue.occupancy} cells is not one frame below XOFF")
+
+        # refresh period, from two frames that only refresh
+        await ClockCycles(dut.clk, 3 * refresh)
+        rises = [entry[2] for entry in env.pfc_log[port]]
+        period = rises[-1] - rises[-2]
+        env.log.info("lone crossing: request %d cycles after the header beat; refresh requests every %d cycles",
+                     latency, period)
+
+        outcomes = []
+        for prio, offset in zip(others, offsets):
+            expiry = env.pfc_log[port][-1][2] + period
+            start = expiry - latency - header_beat - 1 + offset
+            while start < env.cycle + 50:
+                expiry += period
+                start += period
+            frames_before = len(env.pfc_log[port])
+            qpn = QP_PLAIN if prio == 3 else QP_FOUR
+            env.partners[port].add(prio, traffic.roce(qpn, prio, length=FRAME), label=f"cross{prio}",
+                                   not_before=start)
+            await wait_until(env, lambda: env.cycle > expiry + 300, 4 * period)
+            crossing = [c for c in env.crossings if c.prio == prio and c.bound == "low"]
+            window = [entry for entry in env.pfc_log[port][frames_before:] if expiry - 40 <= entry[2] <= expiry + 100]
+            carried = [entry for entry in window if entry[3]["times"][prio] and entry[3]["times"][held]]
+            header = crossing[0].record.beat_cycles[header_beat] if crossing else None
+            request = header + latency if header is not None else None
+            summary = [(entry[2], entry[1], hex(entry[3]["enables"])) for entry in window]
+            env.log.info("priority %d, offset %d: expiry request expected at %d, crossing header at %s, "
+                         "frames (request, grant, enables) %s", prio, offset, expiry, header, summary)
+            outcomes.append((prio, offset, request - expiry if request is not None else None, len(window)))
+            if not crossing:
+                env.error(f"priority {prio} did not cross XOFF")
+                continue
+            if not any(entry[3]["times"][prio] for entry in window):
+                env.error(f"no frame within the window of the expiry at {expiry} carries the XOFF of priority {prio}")
+            if request is not None and request <= expiry:
+                if len(window) != 1 or not carried:
+                    env.error(f"priority {prio} crossed {expiry - request} cycles before or at the refresh expiry "
+                              f"of priority {held}: {len(window)} frames, one carrying both expected")
+            elif len(window) > 2:
+                env.error(f"{len(window)} frames around the refresh expiry at {expiry}")
+        same = [outcome for outcome in outcomes if outcome[2] == 0]
+        env.log.info("trials (priority, offset, crossing request minus expiry, frames): %s", outcomes)
+        if not same:
+            env.error("no trial put the crossing on the cycle of the refresh expiry")
+
+        for prio in lossless:
+            await env.write(regs.DRR_QUANTUM + 4 * prio, 2048)
+        await env.drain_driven(quiet_cycles=20000)
+        await finish_lossless(env, paused=False)
+
+    from kpenv import watchdog
+    await watchdog(body(), 150000 if env.num_ports == 1 else 400000)
+
+
+async def storm_watchdog(dut, make_env, setup, max_frame, floor, xoff, watchdog_us=10, port=0):
+    env, headroom = make_env(dut, 505, 0)
+    env.irq_allowed = True
+    env.watchdog_cycles = watchdog_us * env.cycles_per_us
+    traffic = Traffic(random.Random(505), max_frame)
+    qid = 8 * port + 3
+
+    async def body():
+        int_enable = (1 << regs.INT_LOSSLESS_DROP) | (1 << regs.INT_STORM)
+        await setup(env, headroom, quanta={3: 0}, watchdog_time=watchdog_us, int_enable=int_enable)
+
+        # priority 3 into XOFF with no cell read from it
+        await fill_below(env, traffic, port, 3, floor, xoff, extra=4)
+        limit = 3 * env.watchdog_cycles + 20000
+        if not await wait_until(env, lambda: env.storms, limit):
+            env.error(f"no drop mode within {limit} cycles of XOFF with the watchdog at {watchdog_us} us")
+            env.check()
+        _, _, since, grant = env.storms[0]
+        held = grant - since
+        low = (watchdog_us - 1) * env.cycles_per_us
+        high = (watchdog_us + 1) * env.cycles_per_us + SETTLE + env.max_grant_delay() + 8
+        env.log.info("XON of the watchdog granted %d cycles after the XOFF (%d to %d allowed)", held, low, high)
+        if not low <= held <= high:
+            env.error(f"the watchdog fired {held} cycles after the XOFF, {low} to {high} expected")
+        await ClockCycles(dut.clk, 8)
+        if not int(dut.irq.value):
+            env.error("irq low with the storm cause enabled after drop mode was entered")
+        status = await env.read(regs.INT_STATUS)
+        if not status & (1 << regs.INT_STORM):
+            env.error(f"INT_STATUS 0x{status:x} without the storm cause")
+
+        # arrivals in drop mode are dropped and counted
+        dropped = 6
+        for _ in range(dropped):
+            env.partners[port].add(3, traffic.roce(QP_PLAIN, 3, length=FRAME))
+        await env.pending_partner()
+        await ClockCycles(dut.clk, 300)
+        seen = await env.read64(regs.drop_stat(qid, "DROPMODE"))
+        expected = env.model.drop_stats[qid]["DROPMODE"]
+        env.log.info("%d frames dropped in drop mode", expected)
+        if expected < dropped or seen != expected:
+            env.error(f"DROPMODE drops: block {seen}, model {expected}, at least {dropped} sent in drop mode")
+        storms = await env.read64(regs.global_stat("STORM"))
+        if storms != 1:
+            env.error(f"STORM is {storms}, 1 expected")
+
+        # drop mode ends when the queue is empty
+        await env.write(regs.DRR_QUANTUM + 4 * 3, 2048)
+        model_queue = env.model.queues[qid]
+        await wait_until(env, lambda: not model_queue.drop_mode and env.host_packet is None, 20000)
+        await ClockCycles(dut.clk, 200)
+        if model_queue.drop_mode:
+            env.error("the model never saw priority 3 empty")
+        await env.write(regs.INT_STATUS, 1 << regs.INT_STORM)
+        await ClockCycles(dut.clk, 4)
+        if int(dut.irq.value):
+            env.error("irq still high after the storm cause was cleared")
+
+        # admitted again
+        for _ in range(4):
+            env.partners[port].add(3, traffic.roce(QP_PLAIN, 3, length=FRAME))
+        await env.pending_partner()
+        await env.drain_driven(quiet_cycles=20000)
+        admitted = [record for record in env.driver.ports[port].sent[-4:] if record.outcome.forwarded]
+        if len(admitted) != 4:
+            env.error(f"{4 - len(admitted)} of 4 frames dropped after drop mode ended")
+        if not env.partners[port].paused_cycles[3]:
+            env.error("the partner never paused priority 3")
+        await finish_lossless(env, paused=False, ports=(port,), allowed=("DROPMODE",))
+
+    from kpenv import watchdog
+    await watchdog(body(), 120000 if env.num_ports == 1 else 300000)
+
+
+async def rejected_lossy(dut, make_env, setup, max_frame, floor, response, port=0):
+    """Lossy frames rejected for a full shared pool beside lossless frames in headroom, nothing read out.
+
+    Only the queues in use have a floor, and the shared pool takes the rest of the cap, so the cells of
+    rejected jumbo frames that wait to return to the free lists press on the cap while the headroom fills
+    with minimum frames, the worst packing.
+    """
+    env, headroom = make_env(dut, 506, response)
+    traffic = Traffic(random.Random(506), max_frame)
+    lossy_qid = 8 * port
+    used = (0, 3, 4)
+    floors = {prio: floor if prio in used else 0 for prio in range(8)}
+    shared_pool = 16384 - 256 - env.num_ports * (len(used) * floor + headroom)
+
+    async def body():
+        await setup(env, headroom, shared_pool=shared_pool, floors=floors, quanta={prio: 0 for prio in range(8)})
+        partner = env.partners[port]
+        env.log.info("shared pool %d, floors %d, headroom %d: the cap of %d cells", shared_pool,
+                     env.num_ports * len(used) * floor, env.num_ports * headroom, 16384 - 256)
+
+        # the shared pool full of lossy frames
+        cells = 0
+        while cells < shared_pool + floor + 1000:
+            length = traffic.rng.choice([traffic.rng.randint(1000, 1500), max_frame - 4])
+            partner.add(0, traffic.lossy(length))
+            cells += -(-(length + 4) // 64)
+        await env.pending_partner()
+        rejected = env.model.drop_stats[lossy_qid]["POOL"]
+        env.log.info("%d lossy frames rejected with the shared pool full", rejected)
+        if not rejected:
+            env.error("no lossy frame was rejected")
+
+        # minimum lossless frames into headroom beside rejected lossy jumbo frames
+        for index in range(600):
+            prio = (3, 4)[index % 2]
+            partner.add(prio, traffic.roce(traffic.lossless_qp(prio), prio, length=64))
+            if index % 8 == 0:
+                partner.add(0, traffic.lossy(max_frame - 4))
+        await wait_until(env, lambda: all(partner.paused(prio) for prio in (3, 4)) and not partner.queues[0],
+                         200000)
+        await ClockCycles(dut.clk, 2000)
+        held = env.model.hdrm_port_used[port]
+        env.log.info("headroom holds %d of %d cells, %d cells charged against the cap of %d", held, headroom,
+                     env.model.charged_total, 16384 - 256)
+        if not held:
+            env.error("no lossless cell went to headroom")
+        no_free = await env.read64(regs.global_stat("DROP_NO_FREE_CELL"))
+        if no_free:
+            env.error(f"{no_free} cells dropped with no free cell")
+
+        # the cap may take a rejected lossy frame before the pool check, so the two reasons are compared summed
+        pool = await env.read64(regs.drop_stat(lossy_qid, "POOL"))
+        cap = await env.read64(regs.drop_stat(lossy_qid, "CAP"))
+        expected = env.model.drop_stats[lossy_qid]["POOL"] + env.model.drop_stats[lossy_qid]["CAP"]
+        env.log.info("lossy drops: %d for POOL and %d for CAP, %d rejected by the model", pool, cap, expected)
+        if pool + cap != expected:
+            env.error(f"lossy drops {pool} + {cap}, the model rejects {expected}")
+        else:
+            env.model.drop_stats[lossy_qid]["POOL"] = pool
+            env.model.drop_stats[lossy_qid]["CAP"] = cap
+
+        for prio in range(8):
+            await env.write(regs.DRR_QUANTUM + 4 * prio, 2048)
+        await env.drain_driven(quiet_cycles=20000)
+        await finish_lossless(env, ports=(port,), allowed=("POOL", "CAP"))
+
+    from kpenv import watchdog
+    await watchdog(body(), 200000)
