@@ -8,6 +8,9 @@ faults that they could show. A second review of the plan, also from the
 requirements and the plan only, added the cases marked R2. Every fault below
 was fixed in the plan before or during design. The last column names the test
 or run that covers the case. A row whose test does not exist yet says so.
+The lossless top-level tests named below fail only at their closing read of
+``DROP_OVERRUN``, which the block answers with SLVERR, and are listed as known
+issues for that reason.
 
 .. list-table::
    :header-rows: 1
@@ -62,7 +65,9 @@ or run that covers the case. A row whose test does not exist yet says so.
        headroom cells held and occupancy below XON.
      - Unit tests ``admit_kp1`` (``headroom_boundary``) and ``pfc_kp1``
        (``headroom_charge_enters_xoff``), and top-level test
-       ``top_pfc_partner``.
+       ``top_pfc_corners`` (``lossy_rejected_beside_headroom``), where a full
+       shared pool sends lossless frames below their threshold into headroom
+       and the XOFF request is checked within 20 cycles.
    * - 6
      - The per-port idle clock gate froze PFC refresh and the watchdog on a
        port paused by its own XOFF.
@@ -71,8 +76,10 @@ or run that covers the case. A row whose test does not exist yet says so.
        while any priority is in XOFF or drop mode, a timer runs or a request
        is pending.
      - Unit tests ``pfc_kp1`` and ``pfc_kp4``
-       (``busy_follows_pause_work``). The KP4 partner test with one port
-       stalled while the others idle is not written yet.
+       (``busy_follows_pause_work``), and top-level test
+       ``top_pfc_corners_kp4`` (``one_port_paused``), where port 0 stays in
+       XOFF while the other ports idle and then run at line rate, and every
+       refresh is checked.
    * - 7
      - A zero-payload RoCEv2 frame padded to 64 bytes failed the ICRC and the
        length check.
@@ -107,9 +114,11 @@ or run that covers the case. A row whose test does not exist yet says so.
      - Unordered free lists with a push bypassing into a pop, allocation from
        ready heads, and held uncharged cells counted against the cap.
      - Unit tests ``link_kp1_full`` (``test_rollback_heavy``,
-       ``test_one_bank``) and ``admit_kp1`` (``cap_boundary``). The
-       top-level test of rejected lossy packets beside lossless headroom
-       traffic is not written yet.
+       ``test_one_bank``) and ``admit_kp1`` (``cap_boundary``), and
+       top-level test ``top_pfc_corners``
+       (``lossy_rejected_beside_headroom``), whose shared pool, floors and
+       headroom add up to the cap while rejected jumbo frames arrive beside
+       lossless headroom traffic.
    * - 11
      - A PFC frame waiting at a MAC that is sending a jumbo cannot be changed
        under AXI4-Stream rules, so a new XOFF waits about 984 cycles in KP4.
@@ -152,8 +161,11 @@ or run that covers the case. A row whose test does not exist yet says so.
      - Buffer accounting, lossless treatment and PFC use the received
        priority, carried in the descriptor for release. The override selects
        only the scheduling queue.
-     - Top-level test ``top_pfc_partner``, whose QP overrides priority 3 to
-       5.
+     - Top-level tests ``top_pfc_partner``, ``top_pfc_partner_long``,
+       ``top_pfc_partner_kp4`` and ``top_pfc_partner_kp4_long``, whose QP
+       overrides priority 3 to 5 in every zero-loss case, and
+       ``top_pfc_partner`` (``override_pauses_received_priority``), which
+       checks the exact crossing frame on priority 3.
    * - R2-4
      - The headroom rule omitted the partner's frame in progress and covered
        only one lossless priority of a port.
@@ -161,8 +173,11 @@ or run that covers the case. A row whose test does not exist yet says so.
      - The sizing rule in the specification counts two maximum frames and the
        in-flight bytes at worst-case cell packing for every lossless priority
        of the port.
-     - Top-level test ``top_pfc_partner``, whose headroom is set by the
-       rule.
+     - Top-level tests ``top_pfc_partner`` and ``top_pfc_partner_kp4``
+       (``lossless_partner_zero_loss``), with a partner response of 0
+       cycles, and ``top_pfc_partner_long`` and ``top_pfc_partner_kp4_long``,
+       with the longest response whose headroom fits the buffer. Headroom is
+       set by the rule in all four.
    * - R2-5
      - After a Q-Channel stop, a register access or a credit return cannot
        restart the clock, because ``qactive`` followed only MAC ``tvalid``.

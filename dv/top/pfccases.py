@@ -223,8 +223,10 @@ async def rejected_lossy(dut, make_env, setup, max_frame, floor, response, port=
         for index in range(600):
             prio = (3, 4)[index % 2]
             partner.add(prio, traffic.roce(traffic.lossless_qp(prio), prio, length=64))
-            if index % 8 == 0:
+            if index % 40 == 0:
                 partner.add(0, traffic.lossy(max_frame - 4))
+            elif index % 4 == 0:
+                partner.add(0, traffic.lossy(traffic.rng.randint(64, 1500)))
         await wait_until(env, lambda: all(partner.paused(prio) for prio in (3, 4)) and not partner.queues[0],
                          200000)
         await ClockCycles(dut.clk, 2000)

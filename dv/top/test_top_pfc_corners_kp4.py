@@ -46,7 +46,7 @@ async def one_port_paused(dut):
         frames = len(env.pfc_log[0])
         start = env.cycle
         for port in (1, 2, 3):
-            for index in range(60):
+            for index in range(120):
                 if index % 2:
                     env.partners[port].add(0, traffic.lossy(traffic.rng.randint(64, 1500)))
                 else:

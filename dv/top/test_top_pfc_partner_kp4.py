@@ -42,14 +42,15 @@ async def setup(env, headroom, ports=tuple(range(PORTS)), **extra):
     await bring_up(env, ports=ports, **config)
 
 
-async def zero_loss_case(dut, seed, response, minimum, traffic_cycles, bound, busy=0.6):
+async def zero_loss_case(dut, seed, response, minimum, traffic_cycles, bound, busy=0.6, run=(300, 3000),
+                         stall=(3000, 6000)):
     env, headroom = make_env(dut, seed, response)
     rng = random.Random(seed)
     traffic = Traffic(rng, MAX_FRAME)
 
     async def body():
         await setup(env, headroom)
-        stalls = mixed_stalls(rng, busy, (300, 3000), (3000, 6000 + response))
+        stalls = mixed_stalls(rng, busy, run, stall)
         await zero_loss(env, traffic, tuple(range(PORTS)), minimum, traffic_cycles, stalls, lossy_share=0.15)
         await finish_lossless(env, minimum)
 
