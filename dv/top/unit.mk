@@ -27,3 +27,15 @@ $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
+
+# four-port runs at the depth of the single-port tests, every port loaded at once
+KP4_PORT_TESTS := kp4_headers kp4_errors kp4_buffer kp4_ecn kp4_ports
+
+TESTS += $(addprefix top_,$(KP4_PORT_TESTS))
+
+$(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
+$(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).SIGNOFF := yes))
+
