@@ -100,6 +100,7 @@ class PortsEnv(DrivenEnv):
             self.driver.set_source(port, self.queues[port])
         self.lossless = False
         self.pfc_gnt_owned = False
+        dut.pfc_tready.value = (1 << num_ports) - 1
         self.port_pfc = [[] for _ in range(num_ports)]
         self.loose = {}
         self.started = False

@@ -39,3 +39,18 @@ $(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=
 $(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).SIGNOFF := yes))
 
+# the register set, interrupts, shadowed commits, the CE checksum and error injection, on both builds
+BOTH_BUILD_TESTS := registers interrupts commit ce_wrap ecc
+
+TESTS += $(addprefix top_,$(BOTH_BUILD_TESTS)) $(addprefix top_kp4_,$(BOTH_BUILD_TESTS))
+
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_$(test).SIGNOFF := yes))
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_kp4_$(test).TOP := kp_top))
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_kp4_$(test).SOURCES := rtl/kp4.f))
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_kp4_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_kp4_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(BOTH_BUILD_TESTS),$(eval top_kp4_$(test).SIGNOFF := yes))

@@ -1,0 +1,221 @@
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from kp4env import PortsEnv, check_interrupt
+from kpenv import packets, regs, watchdog
+
+QPNS = (0x000A01, 0x000A02, 0x010A03, 0x000A04)
+FILLER_PRIO = 7
+LOSSLESS_PRIO = 1
+TICK = 333
+
+
+def lossless_frame(qpn, length, psn):
+    return packets.roce_sized(qpn, length, psn=psn, tags=((packets.TPID_CTAG, LOSSLESS_PRIO, 10),))
+
+
+async def filled_output_stage(env, **config):
+    """Host stalled behind a strict-priority filler, so no other queue is read."""
+    port_regs = {regs.P_CFG: (1 << (8 + LOSSLESS_PRIO)) | (FILLER_PRIO << 1)}
+    port_regs.update(config.pop("port_regs", {}))
+    global_regs = {regs.STRICT_MASK: 1 << FILLER_PRIO}
+    global_regs.update(config.pop("global_regs", {}))
+    queue_regs = config.pop("queue_regs", {})
+    for port in range(env.num_ports):
+        queue_regs[(port, FILLER_PRIO, regs.Q_FLOOR)] = 400
+    env.lossless = True
+    await env.bring_up(qpns=QPNS[:env.num_ports], port_regs=port_regs, global_regs=global_regs,
+                       queue_regs=queue_regs, **config)
+    env.host.pause = True
+    env.credit_hold = True
+    env.queue_frame(packets.udp_sized(9000, seed=5), 0)
+    await env.wait_idle()
+    await ClockCycles(env.dut.clk, 100)
+
+
+@cocotb.test()
+async def lossless_drop_and_credit_underflow(dut):
+    """LOSSLESS_DROP from a lossless queue with no headroom, CR_UNDERFLOW from an oversized return."""
+    env = PortsEnv(dut, seed=571)
+
+    async def body():
+        await filled_output_stage(env, shared_pool=40, floor=0)
+        records = []
+        for psn in range(4):
+            for port in range(env.num_ports):
+                records.append(env.queue_frame(lossless_frame(QPNS[port], 600, psn), port))
+        await env.wait_idle()
+        await ClockCycles(dut.clk, 100)
+        drops = sum(not record.outcome.admitted for record in records)
+        env.log.info("%d lossless frames dropped in the model", drops)
+        if not drops or not env.model.int_status >> regs.INT_LOSSLESS_DROP & 1:
+            env.error("the model drops no lossless frame")
+        await check_interrupt(env, regs.INT_LOSSLESS_DROP, "LOSSLESS_DROP")
+        env.model.int_status = 0
+
+        await env.send_credit(QPNS[0], 1, 5000)
+        await ClockCycles(dut.clk, 20)
+        await check_interrupt(env, regs.INT_CR_UNDERFLOW, "CR_UNDERFLOW")
+        env.model.int_status = 0
+        await env.finish_ports(qpns=QPNS[:env.num_ports], expect_pfc=True)
+
+    await watchdog(body(), 1000000)
+
+
+@cocotb.test()
+async def storm_watchdog_and_pfc_content(dut):
+    """A lossless queue held in XOFF with no reads enters drop mode; PFC frames carry each port's MAC and quanta."""
+    env = PortsEnv(dut, seed=572)
+    ports = env.num_ports
+    watchdog_us = 5
+
+    def mac(port):
+        return 0x02A0B0C0D000 + 0x11 * port
+
+    async def body():
+        queue_regs = {}
+        for port in range(ports):
+            queue_regs[(port, LOSSLESS_PRIO, regs.Q_XOFF)] = 20
+            queue_regs[(port, LOSSLESS_PRIO, regs.Q_XON)] = 5
+        port_regs = {
+            regs.P_MAC_LO: lambda port: mac(port) & 0xFFFFFFFF,
+            regs.P_MAC_HI: lambda port: mac(port) >> 32,
+            regs.P_PAUSE_QUANTA: lambda port: 0x1230 + port,
+        }
+        await filled_output_stage(env, queue_regs=queue_regs, port_regs=port_regs, floor=0,
+                                  global_regs={regs.WATCHDOG_TIME: watchdog_us})
+        for psn in range(3):
+            for port in range(ports):
+                env.queue_frame(lossless_frame(QPNS[port], 700, psn), port)
+        await env.wait_idle()
+        xoff_cycle = env.cycle
+        if not all(env.model.queues[8 * port + LOSSLESS_PRIO].xoff for port in range(ports)):
+            env.error("the model puts no queue in XOFF")
+
+        # drop mode after the watchdog time with no cell read
+        for _ in range(100):
+            await ClockCycles(dut.clk, TICK)
+            if await env.read64(regs.global_stat("STORM")) >= ports:
+                break
+        storm_cycle = env.cycle
+        env.log.info("STORM after %d cycles in XOFF", storm_cycle - xoff_cycle)
+        if storm_cycle - xoff_cycle > (watchdog_us + 3) * TICK:
+            env.error(f"drop mode {storm_cycle - xoff_cycle} cycles after XOFF, watchdog of {watchdog_us} us")
+        env.model.global_stats["STORM"] += ports
+        env.model.int_status |= 1 << regs.INT_STORM
+        for port in range(ports):
+            queue = env.model.queues[8 * port + LOSSLESS_PRIO]
+            queue.drop_mode = True
+            queue.xoff = False
+        for psn in range(10, 12):
+            for port in range(ports):
+                env.queue_frame(lossless_frame(QPNS[port], 300, psn), port)
+        await env.wait_idle()
+        await ClockCycles(dut.clk, 200)
+        await check_interrupt(env, regs.INT_STORM, "STORM")
+        env.model.int_status = 0
+
+        # PFC frames: XOFF with the port's quanta, then XON when drop mode starts
+        for port in range(ports):
+            frames = [frame for _, frame in env.port_pfc[port]]
+            kinds = [(frame["enables"], frame["times"][LOSSLESS_PRIO]) for frame in frames]
+            want = [(1 << LOSSLESS_PRIO, 0x1230 + port), (1 << LOSSLESS_PRIO, 0)]
+            if kinds != want:
+                env.error(f"port {port}: PFC frames (enables, time) {kinds}, expected {want}")
+            source = ":".join(f"{(mac(port) >> (8 * (5 - i))) & 0xFF:02x}" for i in range(6))
+            for frame in frames:
+                other_times = [time for prio, time in enumerate(frame["times"]) if prio != LOSSLESS_PRIO]
+                if (frame["dst"] != "01:80:c2:00:00:01" or frame["src"] != source or frame["type"] != 0x8808 or
+                        frame["opcode"] != 0x0101 or any(other_times) or any(frame["tail"])):
+                    env.error(f"port {port}: PFC frame {frame}, source {source} expected")
+        xoff = [env.model.port_stats[port]["PFC_XOFF_FRAMES"] for port in range(ports)]
+        for port in range(ports):
+            env.model.port_stats[port]["PFC_XOFF_FRAMES"] += 1
+            env.model.port_stats[port]["PFC_XON_FRAMES"] += 1
+        del xoff
+
+        # drop mode ends when the queue is empty
+        env.host.pause = False
+        env.credit_hold = False
+        await env.drain()
+        for port in range(ports):
+            env.model.queues[8 * port + LOSSLESS_PRIO].drop_mode = False
+        for psn in range(20, 23):
+            for port in range(ports):
+                env.queue_frame(lossless_frame(QPNS[port], 300, psn), port)
+        await env.finish_ports(qpns=QPNS[:ports], expect_pfc=True)
+        for port in range(ports):
+            if env.model.drop_stats[8 * port + LOSSLESS_PRIO]["DROPMODE"] != 2:
+                env.error(f"port {port}: the model drops {env.model.drop_stats[8 * port + 1]['DROPMODE']} "
+                          "frames in drop mode, 2 sent")
+        env.check()
+
+    await watchdog(body(), 1000000)
+
+
+@cocotb.test()
+async def no_free_cell(dut):
+    """Frames whose IP length claims two cells but which write a jumbo frame's cells into a full buffer."""
+    env = PortsEnv(dut, seed=573)
+    rng = random.Random(573)
+    ports = env.num_ports
+
+    def lying(qpn, psn):
+        frame = bytearray(packets.roce_sized(qpn, 9000, psn=psn))
+        frame[16:18] = (100).to_bytes(2, "big")
+        frame[24:26] = b"\x00\x00"
+        total = sum((frame[14 + i] << 8) | frame[15 + i] for i in range(0, 20, 2))
+        while total >> 16:
+            total = (total & 0xFFFF) + (total >> 16)
+        frame[24:26] = (~total & 0xFFFF).to_bytes(2, "big")
+        return bytes(frame)
+
+    async def body():
+        await filled_output_stage(env, shared_pool=16000, alpha=7, floor=0)
+        env.keep_delivered = True
+        fill = 115
+        for index in range(fill):
+            port = index % ports
+            env.queue_frame(packets.roce_sized(QPNS[port], 9000, psn=index), port)
+        await env.wait_idle()
+        await ClockCycles(dut.clk, 300)
+        used = await env.read(regs.BUF_USED)
+        charged = await env.read(regs.CHARGED)
+        env.log.info("full: BUF_USED %d, CHARGED %d, model charge %d", used, charged, env.model.charged_total)
+
+        records = []
+        for index in range(4):
+            port = index % ports
+            records.append(env.queue_frame(lying(QPNS[port], 500 + index), port, label="lying"))
+        await env.wait_idle()
+        await ClockCycles(dut.clk, 300)
+        lost = await env.read64(regs.global_stat("DROP_NO_FREE_CELL"))
+        excess = 4 * 141 - (16384 - used)
+        env.log.info("DROP_NO_FREE_CELL %d, at most %d cells beyond the free ones", lost, excess)
+        if not 0 < lost <= 4 * 141:
+            env.error(f"DROP_NO_FREE_CELL {lost} with {excess} cells written beyond the free ones")
+        env.model.global_stats["DROP_NO_FREE_CELL"] = lost
+        env.model.int_status |= 1 << regs.INT_NO_FREE_CELL
+        await check_interrupt(env, regs.INT_NO_FREE_CELL, "NO_FREE_CELL")
+        env.model.int_status = 0
+
+        # a frame that lost cells may or may not also be counted as a length failure
+        for port in range(ports):
+            seen = await env.read64(regs.port_stat(port, "DROP_LENGTH"))
+            model = env.model.port_stats[port]["DROP_LENGTH"]
+            lying_here = sum(1 for record in records if record.port == port)
+            if not model - lying_here <= seen <= model:
+                env.error(f"port {port}: DROP_LENGTH {seen}, model {model} with {lying_here} frames that lost cells")
+            env.model.port_stats[port]["DROP_LENGTH"] = seen
+
+        env.host.pause = False
+        env.credit_hold = False
+        await env.drain()
+        for index in range(8):
+            port = index % ports
+            env.queue_frame(packets.roce_sized(QPNS[port], rng.randint(60, 3000), psn=900 + index), port)
+        await env.finish_ports(qpns=QPNS[:ports], expect_pfc=True)
+
+    await watchdog(body(), 2000000)
