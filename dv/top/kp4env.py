@@ -1,9 +1,8 @@
-import random
 from collections import deque
 
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from kpenv import HOST_BYTES, CheckError, packets, regs
+from kpenv import CheckError, packets, regs
 from kpmac import DrivenEnv, MacDriver, wire_record
 from kpmodel import Meta
 
@@ -274,10 +273,12 @@ async def check_interrupt(env, cause, name):
 
 
 def flip(handle, bits):
+    """Inverts bits of a memory word and returns the value written, which a read sees only a step later."""
     value = int(handle.value)
     for bit in bits:
         value ^= 1 << bit
     handle.value = value
+    return value
 
 
 def data_rows(dut, bank):
@@ -312,8 +313,8 @@ def pointer_rows(dut, kind, bank):
     raise CheckError(f"no pointer memory {kind}")
 
 
-def random_frame(rng, qpns, index, lengths=None):
-    wire_len = rng.choice(lengths or [rng.randint(64, 200), rng.randint(64, 1600), rng.randint(1600, 4000), 64])
+def random_frame(rng, qpns, index):
+    wire_len = rng.choice([rng.randint(64, 200), rng.randint(64, 1600), rng.randint(1600, 4000), 64])
     length = wire_len - 4
     tags = []
     for _ in range(rng.choice([0, 0, 1, 1, 2])):
@@ -328,5 +329,5 @@ def random_frame(rng, qpns, index, lengths=None):
     return packets.raw_l2(length, seed=index)
 
 
-__all__ = ["PortsEnv", "PortQueue", "check_interrupt", "flip", "find_cells", "pointer_rows", "data_rows", "random_frame",
-           "HOST_BYTES", "CheckError", "random"]
+__all__ = ["PortsEnv", "PortQueue", "check_interrupt", "flip", "find_cells", "pointer_rows", "data_rows",
+           "random_frame"]

@@ -18,7 +18,7 @@ COMMITS = {12: "new", 24: "old", 36: "new"}
 def threshold_sets(ports):
     """Two complete shadowed sets: generous and unmarked, or tight and marking."""
     old = {regs.SHARED_POOL: 6000, regs.QP_ECN_MIN: 0x7FFF, regs.QP_ECN_MAX: 0x7FFF, regs.QP_ECN_SLOPE: 0}
-    new = {regs.SHARED_POOL: 700, regs.QP_ECN_MIN: 10, regs.QP_ECN_MAX: 120, regs.QP_ECN_SLOPE: 400}
+    new = {regs.SHARED_POOL: 175 * ports, regs.QP_ECN_MIN: 10, regs.QP_ECN_MAX: 120, regs.QP_ECN_SLOPE: 400}
     for port in range(ports):
         old[regs.port_reg(port, regs.P_HEADROOM)] = 0
         new[regs.port_reg(port, regs.P_HEADROOM)] = 0
@@ -79,7 +79,6 @@ async def shadowed_sets_committed_in_traffic(dut):
                 records.append(record)
 
         # the new set lands in the shadow while the old one decides
-        staged = None
         for wave in range(WAVES):
             target = COMMITS.get(wave)
             if target is None:
@@ -97,14 +96,12 @@ async def shadowed_sets_committed_in_traffic(dut):
                 await RisingEdge(dut.clk)
             written = env.cycle
             await env.write(regs.COMMIT, 1)
-            staged = (wave, written, env.cycle)
             env.log.info("COMMIT of the %s set before wave %d, cycles %d to %d", target, wave, written, env.cycle)
             last_header = max((record.start_cycle or 0) for record in records if record.wave == wave - 1)
             if last_header + 8 * 10 > written:
                 env.error(f"COMMIT at cycle {written} too close to the frame started at {last_header}")
             if any(record.start_cycle is not None for record in records if record.wave == wave):
                 env.error(f"wave {wave} started before its COMMIT")
-        del staged
         await env.wait_idle()
 
         # both sets decided something, and the new one dropped and marked

@@ -96,19 +96,20 @@ async def parity_case(dut, seed, kind, refill):
     async def body():
         await stalled_bring_up(env)
         if refill:
-            # cells go round the free lists once, so that allocation reads them back from memory
+            # more cells than the buffer holds go round the free lists, so that allocation reads them back
             env.host.pause = False
             env.credit_hold = False
-            for index in range(40):
+            for index in range(120 // env.num_ports):
                 for port in range(env.num_ports):
-                    env.queue_frame(packets.roce_sized(QPNS[port], rng.randint(200, 3000), psn=index), port)
+                    env.queue_frame(packets.roce_sized(QPNS[port], 9000, psn=index), port)
             await env.wait_idle()
             await env.drain()
             env.host.pause = True
             env.queue_frame(packets.udp_sized(9000, seed=4), 0)
             await env.wait_idle()
+        # many packets a queue, so that dequeues read descriptors that no register holds
         for port in range(env.num_ports):
-            for index in range(3):
+            for index in range(12):
                 env.queue_frame(packets.roce_sized(QPNS[port], 2000, psn=100 + index), port)
         await env.wait_idle()
         await ClockCycles(dut.clk, 200)
@@ -119,7 +120,7 @@ async def parity_case(dut, seed, kind, refill):
         # the top bit of every word of every bank, so that whatever word is read next fails; the top bit is
         # taken because a flipped pointer bit would send the block to a wrong cell, which the testbench's
         # cell checkers stop on before the interrupt can be seen
-        flipped = 0
+        flipped = {}
         for bank in range(8):
             try:
                 mem = pointer_rows(dut, kind, bank)
@@ -128,34 +129,46 @@ async def parity_case(dut, seed, kind, refill):
                 break
             for row in range(ROWS):
                 try:
-                    flip(mem[row], [len(mem[row]) - 1])
+                    top = len(mem[row]) - 1
+                    flipped[(bank, row)] = (flip(mem[row], [top]), top)
                 except (AttributeError, IndexError, KeyError):
                     break
-                flipped += 1
-        env.log.info("%s memory: %d words flipped", kind, flipped)
+        env.log.info("%s memory: %d words flipped", kind, len(flipped))
         if not flipped:
             env.error(f"no {kind} memory word could be written")
-        await env.write(regs.INT_ENABLE, 1 << regs.INT_PARITY_FATAL)
 
         # the block's behaviour after a fatal error is undefined until reset, so the scoreboard stops here
         checked = len(env.errors)
         if refill:
             # allocation reads the free lists while the stalled host returns no cell
-            for port in range(env.num_ports):
-                env.queue_frame(packets.roce_sized(QPNS[port], 1000, psn=200), port)
+            for index in range(8):
+                for port in range(env.num_ports):
+                    env.queue_frame(packets.roce_sized(QPNS[port], 1000, psn=200 + index), port)
             await env.wait_idle()
         env.host.pause = False
-        for _ in range(200):
+        for _ in range(400):
             await ClockCycles(dut.clk, 20)
             if int(dut.irq.value):
                 break
-        status = await env.read(regs.INT_STATUS)
-        if not int(dut.irq.value) or not status >> regs.INT_PARITY_FATAL & 1:
-            env.error(f"{kind} parity error: irq {int(dut.irq.value)}, INT_STATUS 0x{status:02x}, "
-                      "PARITY_FATAL expected")
         for text in env.errors[checked:]:
             env.log.info("after the fatal error: %s", text)
         env.errors[checked:] = []
+        status = await env.read(regs.INT_STATUS)
+        if not status >> regs.INT_PARITY_FATAL & 1:
+            env.error(f"{kind} parity error: INT_STATUS 0x{status:02x}, PARITY_FATAL expected")
+
+        # words still holding the error are mended, so that the write of one is not undone by a new read
+        mended = 0
+        for (bank, row), (value, top) in flipped.items():
+            mem = pointer_rows(dut, kind, bank)
+            if int(mem[row].value) == value:
+                flip(mem[row], [top])
+                mended += 1
+        env.log.info("%d %s words mended", mended, kind)
+        await ClockCycles(dut.clk, 100)
+        await check_interrupt(env, regs.INT_PARITY_FATAL, "PARITY_FATAL")
+        for text in env.errors[checked:]:
+            env.log.info("after the fatal error: %s", text)
         env.port_up = False
         await env.wait_idle()
 

@@ -1,5 +1,3 @@
-import random
-
 import cocotb
 from cocotb.triggers import ClockCycles
 
@@ -43,7 +41,7 @@ async def lossless_drop_and_credit_underflow(dut):
     async def body():
         await filled_output_stage(env, shared_pool=40, floor=0)
         records = []
-        for psn in range(4):
+        for psn in range(16 // env.num_ports):
             for port in range(env.num_ports):
                 records.append(env.queue_frame(lossless_frame(QPNS[port], 600, psn), port))
         await env.wait_idle()
@@ -130,11 +128,9 @@ async def storm_watchdog_and_pfc_content(dut):
                 if (frame["dst"] != "01:80:c2:00:00:01" or frame["src"] != source or frame["type"] != 0x8808 or
                         frame["opcode"] != 0x0101 or any(other_times) or any(frame["tail"])):
                     env.error(f"port {port}: PFC frame {frame}, source {source} expected")
-        xoff = [env.model.port_stats[port]["PFC_XOFF_FRAMES"] for port in range(ports)]
         for port in range(ports):
             env.model.port_stats[port]["PFC_XOFF_FRAMES"] += 1
             env.model.port_stats[port]["PFC_XON_FRAMES"] += 1
-        del xoff
 
         # drop mode ends when the queue is empty
         env.host.pause = False
@@ -156,66 +152,48 @@ async def storm_watchdog_and_pfc_content(dut):
 
 
 @cocotb.test()
-async def no_free_cell(dut):
-    """Frames whose IP length claims two cells but which write a jumbo frame's cells into a full buffer."""
-    env = PortsEnv(dut, seed=573)
-    rng = random.Random(573)
+async def pfc_refresh_xon_and_headroom(dut):
+    """Charges into headroom put a lossless queue in XOFF, refreshed every REFRESH cycles, and XON follows the drain."""
+    env = PortsEnv(dut, seed=574)
     ports = env.num_ports
-
-    def lying(qpn, psn):
-        frame = bytearray(packets.roce_sized(qpn, 9000, psn=psn))
-        frame[16:18] = (100).to_bytes(2, "big")
-        frame[24:26] = b"\x00\x00"
-        total = sum((frame[14 + i] << 8) | frame[15 + i] for i in range(0, 20, 2))
-        while total >> 16:
-            total = (total & 0xFFFF) + (total >> 16)
-        frame[24:26] = (~total & 0xFFFF).to_bytes(2, "big")
-        return bytes(frame)
+    refresh = 2000
 
     async def body():
-        await filled_output_stage(env, shared_pool=16000, alpha=7, floor=0)
-        env.keep_delivered = True
-        fill = 115
-        for index in range(fill):
-            port = index % ports
-            env.queue_frame(packets.roce_sized(QPNS[port], 9000, psn=index), port)
-        await env.wait_idle()
-        await ClockCycles(dut.clk, 300)
-        used = await env.read(regs.BUF_USED)
-        charged = await env.read(regs.CHARGED)
-        env.log.info("full: BUF_USED %d, CHARGED %d, model charge %d", used, charged, env.model.charged_total)
-
-        records = []
-        for index in range(4):
-            port = index % ports
-            records.append(env.queue_frame(lying(QPNS[port], 500 + index), port, label="lying"))
-        await env.wait_idle()
-        await ClockCycles(dut.clk, 300)
-        lost = await env.read64(regs.global_stat("DROP_NO_FREE_CELL"))
-        excess = 4 * 141 - (16384 - used)
-        env.log.info("DROP_NO_FREE_CELL %d, at most %d cells beyond the free ones", lost, excess)
-        if not 0 < lost <= 4 * 141:
-            env.error(f"DROP_NO_FREE_CELL {lost} with {excess} cells written beyond the free ones")
-        env.model.global_stats["DROP_NO_FREE_CELL"] = lost
-        env.model.int_status |= 1 << regs.INT_NO_FREE_CELL
-        await check_interrupt(env, regs.INT_NO_FREE_CELL, "NO_FREE_CELL")
-        env.model.int_status = 0
-
-        # a frame that lost cells may or may not also be counted as a length failure
+        queue_regs = {}
         for port in range(ports):
-            seen = await env.read64(regs.port_stat(port, "DROP_LENGTH"))
-            model = env.model.port_stats[port]["DROP_LENGTH"]
-            lying_here = sum(1 for record in records if record.port == port)
-            if not model - lying_here <= seen <= model:
-                env.error(f"port {port}: DROP_LENGTH {seen}, model {model} with {lying_here} frames that lost cells")
-            env.model.port_stats[port]["DROP_LENGTH"] = seen
+            queue_regs[(port, LOSSLESS_PRIO, regs.Q_XON)] = 10
+        port_regs = {regs.P_HEADROOM: 200, regs.P_REFRESH: refresh}
+        await filled_output_stage(env, queue_regs=queue_regs, port_regs=port_regs, floor=0, shared_pool=30)
+        for psn in range(5):
+            for port in range(ports):
+                env.queue_frame(lossless_frame(QPNS[port], 700, psn), port)
+        await env.wait_idle()
+        for port in range(ports):
+            queue = env.model.queues[8 * port + LOSSLESS_PRIO]
+            if not queue.xoff or not queue.hdrm_used:
+                env.error(f"port {port}: the model has no headroom charge or XOFF ({queue})")
+        await ClockCycles(dut.clk, 5 * refresh + 300)
 
         env.host.pause = False
         env.credit_hold = False
         await env.drain()
-        for index in range(8):
-            port = index % ports
-            env.queue_frame(packets.roce_sized(QPNS[port], rng.randint(60, 3000), psn=900 + index), port)
+        await ClockCycles(dut.clk, 500)
+        for port in range(ports):
+            frames = env.port_pfc[port]
+            kinds = ["xoff" if frame["enables"] & frame["times"][LOSSLESS_PRIO] and frame["times"][LOSSLESS_PRIO]
+                     else "xon" for _, frame in frames]
+            env.log.info("port %d: PFC frames %s at cycles %s", port, kinds, [cycle for cycle, _ in frames])
+            if not kinds or kinds[-1] != "xon" or kinds.count("xon") != 1:
+                env.error(f"port {port}: PFC frames {kinds}, XOFF frames then one XON expected")
+            starts = [cycle for (cycle, _), kind in zip(frames, kinds) if kind == "xoff"]
+            spacing = [later - earlier for earlier, later in zip(starts, starts[1:])]
+            if len(starts) < 5 or any(not refresh <= gap <= refresh + 100 for gap in spacing):
+                env.error(f"port {port}: XOFF frames {len(starts)} apart by {spacing}, REFRESH of {refresh}")
+            for _, frame in frames:
+                if frame["enables"] != 1 << LOSSLESS_PRIO:
+                    env.error(f"port {port}: PFC class-enable vector 0x{frame['enables']:02x}")
+            env.model.port_stats[port]["PFC_XOFF_FRAMES"] += kinds.count("xoff")
+            env.model.port_stats[port]["PFC_XON_FRAMES"] += kinds.count("xon")
         await env.finish_ports(qpns=QPNS[:ports], expect_pfc=True)
 
-    await watchdog(body(), 2000000)
+    await watchdog(body(), 1000000)

@@ -215,3 +215,48 @@ async def kp4_credit_returns_total_charge(dut):
         await env.finish_ports(qpns=QPNS)
 
     await watchdog(body(), 2000000)
+
+
+@cocotb.test()
+async def kp4_credit_return_under_header_load(dut):
+    """cr_tvalid held high while minimum frames of one QP arrive on all ports: a return is taken every 64 cycles."""
+    env = PortsEnv(dut, seed=525)
+    qpn = SHARED_QP
+
+    async def body():
+        await env.bring_up(qpns=(qpn,))
+        env.credit_hold = True
+        for index in range(800):
+            for port in range(4):
+                env.queue_frame(packets.roce_sized(qpn, 60, psn=index), port)
+        while env.model.qps[qpn & 0xFFF].occ < 400:
+            await RisingEdge(dut.clk)
+
+        # one-cell returns back to back, with the valid never dropped
+        gaps = []
+        returned = 0
+        last = env.cycle
+        dut.cr_tdata.value = (1 << 32) | (1 << 24) | qpn
+        dut.cr_tvalid.value = 1
+        def arriving():
+            return env.driver.busy() or any(queue.frames for queue in env.queues)
+
+        while arriving() and returned < 600:
+            await RisingEdge(dut.clk)
+            if int(dut.cr_tready.value):
+                env.model.credit_return(qpn, 1, 1)
+                returned += 1
+                gaps.append(env.cycle - last)
+                last = env.cycle
+        dut.cr_tvalid.value = 0
+        busy = arriving()
+        env.log.info("%d returns under load, longest wait %d cycles, headers still arriving: %s", returned,
+                     max(gaps), busy)
+        if not busy:
+            env.error("the frames ended before the returns did")
+        if max(gaps) > 64:
+            env.error(f"a credit return waited {max(gaps)} cycles with cr_tvalid high")
+        env.credit_hold = False
+        await env.finish_ports(qpns=(qpn,))
+
+    await watchdog(body(), 1000000)

@@ -345,7 +345,7 @@ async def counter_read_within_16_cycles(dut):
                 continue
             await env.read(addr)
             await env.read(addr + 4)
-        busy = env.driver.busy()
+        busy = env.driver.busy() or any(queue.frames for queue in env.queues)
         monitor.cancel()
         env.log.info("%d counter reads, longest %d cycles, traffic still running: %s", len(latencies),
                      max(latencies), busy)

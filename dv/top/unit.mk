@@ -29,7 +29,7 @@ $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
 
 # four-port runs at the depth of the single-port tests, every port loaded at once
-KP4_PORT_TESTS := kp4_headers kp4_errors kp4_buffer kp4_ecn kp4_ports
+KP4_PORT_TESTS := kp4_headers kp4_errors kp4_buffer kp4_ecn kp4_ports kp4_cells
 
 TESTS += $(addprefix top_,$(KP4_PORT_TESTS))
 
