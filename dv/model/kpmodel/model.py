@@ -610,6 +610,23 @@ class KpModel:
         self.buffered -= 1
         self.global_stats["HOST_PKTS"] += 1
 
+    def undo_admission(self, outcome):
+        """Takes back a forwarded frame that the block dropped at admission for a cause the model does not
+        time, such as a full header queue. Its ECN draw and CNP request are not taken back."""
+        meta = outcome.meta
+        queue = self.queues[8 * meta.port + meta.aprio]
+        for _ in range(outcome.cells_used):
+            self._release_cell(meta.port, queue)
+        self.buffered -= 1
+        stats = self.port_stats[meta.port]
+        stats["ADMIT"] -= 1
+        if meta.mark:
+            stats["ECN_MARK"] -= 1
+        if meta.roce:
+            entry = self.qp(meta.qpn)
+            if entry is not None and entry.gen == meta.gen:
+                entry.occ = max(entry.occ - meta.cells, 0)
+
     def credit_return(self, qpn, gen, cells):
         entry = self.qp(qpn)
         if entry is None:
