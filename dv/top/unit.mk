@@ -27,3 +27,27 @@ $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
+
+# line rate on every frame length and above it, on both builds
+RATE_TOP_TESTS := rate rate_overload
+
+TESTS += $(addprefix top_,$(RATE_TOP_TESTS))
+
+$(foreach test,$(RATE_TOP_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(RATE_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
+$(foreach test,$(RATE_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(RATE_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+
+TESTS += top_kp4_rate
+top_kp4_rate.TOP := kp_top
+top_kp4_rate.SOURCES := rtl/kp4.f
+top_kp4_rate.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_rate.MODULE := test_top_kp4_rate
+
+# four ports over the line rate fill the ingress accumulator, whose checker is then turned off
+TESTS += top_kp4_rate_overload
+top_kp4_rate_overload.TOP := kp_top
+top_kp4_rate_overload.SOURCES := rtl/kp4.f
+top_kp4_rate_overload.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_rate_overload.DEFINES := KP_CHK_ALLOW_OVERLOAD
+top_kp4_rate_overload.MODULE := test_top_kp4_rate_overload

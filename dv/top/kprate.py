@@ -1,0 +1,431 @@
+import math
+import random
+from fractions import Fraction
+from functools import lru_cache
+
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from kpenv import CLK_NS, HOST_BYTES, Meta, packets, regs, watchdog
+from kpmac import WIRE_OVERHEAD, DrivenEnv, MacDriver, wire_record
+
+# bytes on the wire in one 3 ns cycle
+WIRE_100G = Fraction(75, 2)
+WIRE_25G = Fraction(75, 8)
+
+QPNS = (0x000C01, 0x010C02, 0x000C03, 0x020C04)
+
+# every residue modulo 64 over the whole range, then the edges
+SWEEP_LENGTHS = list(range(64, 9217, 65)) + [64, 65, 127, 128, 129, 9215, 9216]
+RUN_LENGTHS = (64, 65, 127, 128, 129)
+
+# Minimum frames open and close the sweep. The host bus is faster than the wire, so by the last of them the
+# host has caught up with any jumbo frame ahead, and the first and last frames see the same latency.
+GUARD_FRAMES = 128
+
+KINDS = (
+    ("roce", 4, 0), ("roce", 4, 1), ("roce", 4, 2),
+    ("roce", 6, 0), ("roce", 6, 1), ("roce", 6, 2),
+    ("udp", 0, 0), ("raw", 0, 0),
+)
+
+CTAG = packets.TPID_CTAG
+STAG = packets.TPID_STAG
+UDP_SHAPES = ((4, 0), (6, 0), (4, 1), (6, 1), (4, 2), (6, 2))
+
+
+def tag_list(count, rng):
+    tpids = (STAG, CTAG) if count == 2 else (CTAG,)
+    return tuple((tpids[i], rng.randint(0, 7), 100 + i) for i in range(count))
+
+
+@lru_cache(maxsize=None)
+def kind_minimum(kind):
+    """Shortest wire length of a kind, FCS included."""
+    name, ipv, ntags = kind
+    if name == "roce":
+        tags = [(CTAG, 0, 1)] * ntags
+        return max(len(packets.roce(QPNS[0], ipv=ipv, tags=tags)) + 4, 64)
+    if name == "udp":
+        return min(udp_minimum(shape) for shape in UDP_SHAPES)
+    return 64
+
+
+@lru_cache(maxsize=None)
+def udp_minimum(shape):
+    ipv, ntags = shape
+    return max(len(packets.udp_ip(ipv=ipv, tags=[(CTAG, 0, 1)] * ntags)) + 4, 64)
+
+
+def udp_shape(index, wire_len):
+    # other UDP rotates over both IP versions and zero to two tags, as far as the length allows
+    fitting = [shape for shape in UDP_SHAPES if udp_minimum(shape) <= wire_len] or [UDP_SHAPES[0]]
+    return fitting[index % len(fitting)]
+
+
+@lru_cache(maxsize=4096)
+def roce_template(qpn, length, ipv, tags):
+    return packets.roce_sized(qpn, length, ipv=ipv, tags=tags)
+
+
+def build_frame(kind, wire_len, index, rng):
+    """Frame of one kind with its FCS, wire_len long or the kind's minimum; index makes it unique."""
+    name, ipv, ntags = kind
+    length = max(wire_len, kind_minimum(kind)) - 4
+    stamp = index.to_bytes(4, "big")
+    if name == "roce":
+        qpn = QPNS[index % len(QPNS)]
+        tags = tag_list(ntags, rng)
+        frame = packets.with_psn(roce_template(qpn, length, ipv, tags), 14 + 4 * ntags, index)
+    elif name == "udp":
+        ipv, ntags = udp_shape(index, length + 4)
+        tags = tag_list(ntags, rng)
+        room = length - len(packets.udp_ip(ipv=ipv, tags=tags))
+        payload = (stamp + bytes((index + 3 * i) & 0xFF for i in range(max(room - 4, 0))))[:max(room, 0)]
+        frame = packets.udp_ip(payload, ipv=ipv, tags=tags, pad_to=length)
+    else:
+        tags = tag_list(index % 3, rng)
+        frame = packets.raw_l2(length, tags=tags, seed=index)
+        body = 14 + 4 * len(tags)
+        frame = frame[:body] + stamp + frame[body + 4:]
+    if len(frame) != length:
+        raise ValueError(f"{name} frame of {len(frame)} bytes, wanted {length}")
+    return packets.with_fcs(frame)
+
+
+def sweep_plan(num_ports, seed, per_length=4):
+    """Per port, the sweep pairs of length and kind, shuffled, between two runs of 64-byte frames.
+
+    Each length is sent per_length times. The kinds rotate so that every kind meets every residue modulo 64.
+    """
+    rng = random.Random(seed)
+    plans = [[] for _ in range(num_ports)]
+    for position, length in enumerate(SWEEP_LENGTHS):
+        for copy in range(per_length):
+            kind = KINDS[(position + position // 64 + 2 * copy) % len(KINDS)]
+            plans[copy % num_ports].append((length, kind))
+    for plan in plans:
+        rng.shuffle(plan)
+        plan[:0] = [(64, KINDS[0])] * GUARD_FRAMES
+        plan += [(64, KINDS[0])] * GUARD_FRAMES
+    return plans
+
+
+def run_plan(num_ports, lengths, frames_per_port):
+    """Sustained runs of one length each, cycling over the kinds that fit in it."""
+    plans = [[] for _ in range(num_ports)]
+    for length in lengths:
+        fitting = [kind for kind in KINDS if kind_minimum(kind) <= length]
+        for port in range(num_ports):
+            for count in range(frames_per_port):
+                plans[port].append((length, fitting[(count + port) % len(fitting)]))
+    return plans
+
+
+class PortFeed:
+    """Frame source of one port for the driver."""
+
+    def __init__(self):
+        self.records = []
+        self.position = 0
+
+    def pending(self):
+        return self.position < len(self.records)
+
+    def __call__(self, port, cycle):
+        if self.position >= len(self.records):
+            return None
+        record = self.records[self.position]
+        self.position += 1
+        return record
+
+
+class PacedDriver(MacDriver):
+    """MAC driver that holds every port at its exact wire rate on average, or sends a beat every cycle.
+
+    A frame that starts on time keeps the fractional wire time left by the one before it, so the cycle
+    rounding of each start never lowers the offered rate.
+    """
+
+    def __init__(self, env, num_ports, mac_w, wire_bytes_per_cycle):
+        super().__init__(env, num_ports, mac_w, wire_bytes_per_cycle or 1)
+        self.wire_rate = None if wire_bytes_per_cycle is None else Fraction(wire_bytes_per_cycle)
+        self.wire_free = [None] * num_ports
+        self.wire_start = [None] * num_ports
+        self.starved = [True] * num_ports
+
+    def _start(self, port):
+        index = port.index
+        free = self.wire_free[index]
+        cycle = self.env.cycle
+        if free is not None and cycle < math.ceil(free):
+            return
+        record = port.source(index, cycle)
+        if record is None:
+            self.starved[index] = True
+            return
+        on_time = free is not None and not self.starved[index] and cycle == math.ceil(free)
+        start = free if on_time else Fraction(cycle)
+        self.starved[index] = False
+        if self.wire_start[index] is None:
+            self.wire_start[index] = start
+        if self.wire_rate is not None:
+            self.wire_free[index] = start + (len(record.wire) + WIRE_OVERHEAD) / self.wire_rate
+        port.frame = record
+        port.beat = 0
+        port.sent.append(record)
+
+    async def run(self):
+        env = self.env
+        dut = self.dut
+        self._drive()
+        while True:
+            await RisingEdge(dut.clk)
+            if env.in_reset:
+                for port in self.ports:
+                    port.frame = None
+                self._drive()
+                continue
+            ready = int(dut.mac_rx_tready.value)
+            valid = int(dut.mac_rx_tvalid.value)
+            for port in self.ports:
+                bit = 1 << port.index
+                record = port.frame
+                if record is not None and valid & bit and ready & bit:
+                    if port.beat == 0:
+                        record.start_cycle = env.cycle
+                        env._model_receive(record)
+                    port.beat += 1
+                    if port.beat * self.beat_bytes >= len(record.wire):
+                        record.end_cycle = env.cycle
+                        port.frame = None
+                if port.frame is None and port.source is not None:
+                    self._start(port)
+                if env.port_up and env.enabled_ports & bit and not ready & bit:
+                    env.error(f"mac_rx_tready of port {port.index} low at cycle {env.cycle} while the block runs")
+                    env.port_up = False
+            self._drive()
+
+
+class RateEnv(DrivenEnv):
+    """Paced MAC on every port, a host that never stalls and a scoreboard that tells drops apart.
+
+    A packet the model forwards but the block never delivers is recorded as lost, and its admission is
+    taken back in the model so that the rest of the run is still predicted.
+    """
+
+    def __init__(self, dut, seed, num_ports, mac_w, wire_bytes_per_cycle):
+        super().__init__(dut, seed, num_ports, mac_w, wire_bytes_per_cycle or 1)
+        self.driver = PacedDriver(self, num_ports, mac_w, wire_bytes_per_cycle)
+        self.feeds = [PortFeed() for _ in range(num_ports)]
+        for port in range(num_ports):
+            self.driver.set_source(port, self.feeds[port])
+        self.credit_gap = 0
+        self.lost = []
+        self.max_backlog = 0
+
+    # scoreboard
+    def _host_packet(self, frame):
+        lanes = len(frame.tdata)
+        data = bytes(frame.tdata[i] for i in range(lanes) if frame.tkeep[i])
+        first = frame.tuser[0]
+        last = frame.tuser[lanes - HOST_BYTES]
+        meta = Meta.unpack(first, last)
+        queue = self.expected.get((meta.port, meta.qprio))
+        if queue:
+            match = next((position for position, outcome in enumerate(queue)
+                          if outcome.data == data and outcome.meta == meta), None)
+            for _ in range(match or 0):
+                self._lose(queue.popleft())
+        super()._host_packet(frame)
+
+    def _lose(self, outcome):
+        self.lost.append(outcome)
+        self.model.undo_admission(outcome)
+
+    def _model_receive(self, record):
+        super()._model_receive(record)
+        backlog = self.pending()
+        if backlog > self.max_backlog:
+            self.max_backlog = backlog
+
+    # traffic
+    def load(self, plans, seed):
+        rng = random.Random(seed)
+        index = 0
+        for port, plan in enumerate(plans):
+            for length, kind in plan:
+                self.feeds[port].records.append(wire_record(build_frame(kind, length, index, rng), port))
+                index += 1
+
+    def load_wire(self, port, wires):
+        for wire in wires:
+            self.feeds[port].records.append(wire_record(wire, port))
+
+    def offered(self):
+        return [record for feed in self.feeds for record in feed.records]
+
+    async def bring_up_rate(self, shared_pool=14000, floor=32, alpha=3):
+        await self.reset()
+        await self.wait_init()
+        await self.write(regs.SHARED_POOL, shared_pool)
+        for port in range(self.num_ports):
+            for prio in range(8):
+                await self.write(regs.queue_reg(port, prio, regs.Q_ALPHA), alpha)
+                await self.write(regs.queue_reg(port, prio, regs.Q_FLOOR), floor)
+        await self.write(regs.COMMIT, 1)
+        for qpn in QPNS:
+            await self.qp_install(qpn)
+        self.start_driver()
+        await self.enable_ports((1 << self.num_ports) - 1)
+
+    async def settle(self, quiet_cycles=4000):
+        """Waits for the MAC side to finish and the host to fall quiet, then counts what never arrived."""
+        while self.driver.busy() or any(feed.pending() for feed in self.feeds):
+            await ClockCycles(self.dut.clk, 16)
+        last_seen = self.received
+        quiet_since = self.cycle
+        while self.pending():
+            await ClockCycles(self.dut.clk, 64)
+            if self.received != last_seen:
+                last_seen = self.received
+                quiet_since = self.cycle
+            elif self.cycle - quiet_since > quiet_cycles:
+                break
+        for queue in self.expected.values():
+            while queue:
+                self._lose(queue.popleft())
+        while self.credit_queue or not self.host.idle():
+            await ClockCycles(self.dut.clk, 16)
+        await ClockCycles(self.dut.clk, 200)
+
+    # figures
+    def rates(self):
+        """Offered and delivered rates in Gb/s of frame bytes with FCS, and the windows they were taken over.
+
+        The offered rate is taken over the wire time of the frames, preambles and gaps included, and the
+        delivered rate from the first to the last host beat.
+        """
+        records = [record for record in self.offered() if record.start_cycle is not None]
+        first = min(record.start_cycle for record in records)
+        last = max(record.end_cycle for record in records)
+        offered_bytes = sum(len(record.wire) for record in records)
+        wire_bytes = sum(len(record.wire) + WIRE_OVERHEAD for record in records)
+        mac_cycles = last - first + 1
+        wire_cycles = mac_cycles
+        if self.driver.wire_rate is not None:
+            start = min(start for start in self.driver.wire_start if start is not None)
+            wire_cycles = float(max(free for free in self.driver.wire_free if free is not None) - start)
+        host_cycles = (self.last_host_cycle or 0) - (self.first_host_cycle or 0) + 1
+        delivered_bytes = self.host_bytes + 4 * self.received
+        return {
+            "frames": len(records),
+            "delivered": self.received,
+            "lost": len(self.lost),
+            "mac_cycles": mac_cycles,
+            "wire_cycles": wire_cycles,
+            "host_cycles": host_cycles,
+            "wire_gbps": wire_bytes * 8 / (wire_cycles * CLK_NS),
+            "offered_gbps": offered_bytes * 8 / (wire_cycles * CLK_NS),
+            "delivered_gbps": delivered_bytes * 8 / (host_cycles * CLK_NS),
+            "max_backlog": self.max_backlog,
+        }
+
+    def lost_summary(self):
+        """Lost packets by port, RoCEv2 or not, and wire length band."""
+        bands = {}
+        for outcome in self.lost:
+            meta = outcome.meta
+            wire = meta.length + 4
+            band = "64-129" if wire < 130 else "130-1518" if wire <= 1518 else "1519-9216"
+            key = f"port{meta.port} {'roce' if meta.roce else 'other'} {band}"
+            bands[key] = bands.get(key, 0) + 1
+        return dict(sorted(bands.items()))
+
+    async def read_drops(self):
+        """Drop counters of the block that a lost packet can land in."""
+        drops = {"DROP_OVERRUN": await self.read64(regs.global_stat("DROP_OVERRUN")),
+                 "DROP_NO_FREE_CELL": await self.read64(regs.global_stat("DROP_NO_FREE_CELL"))}
+        for reason in regs.DROP_REASONS:
+            total = 0
+            for qid in range(8 * self.num_ports):
+                total += await self.read64(regs.drop_stat(qid, reason))
+            drops[reason] = total
+        admitted = 0
+        for port in range(self.num_ports):
+            admitted += await self.read64(regs.port_stat(port, "ADMIT"))
+        drops["ADMIT"] = admitted
+        return drops
+
+    def model_drops(self):
+        drops = {"DROP_OVERRUN": self.model.global_stats["DROP_OVERRUN"],
+                 "DROP_NO_FREE_CELL": self.model.global_stats["DROP_NO_FREE_CELL"]}
+        for reason in regs.DROP_REASONS:
+            drops[reason] = sum(stats[reason] for stats in self.model.drop_stats)
+        drops["ADMIT"] = sum(stats["ADMIT"] for stats in self.model.port_stats)
+        return drops
+
+    async def finish_rate(self, strict):
+        """Strict: zero drops and every counter as the model has it. Otherwise every drop counted."""
+        await self.settle()
+        figures = self.rates()
+        seen = await self.read_drops()
+        model = self.model_drops()
+        figures["counters"] = seen
+        figures["lost_by"] = self.lost_summary()
+        unmodelled = ("ADMIT", "DROP_OVERRUN", "DROP_NO_FREE_CELL") + regs.DROP_REASONS
+        if strict:
+            if self.lost:
+                self.error(f"{len(self.lost)} packets lost, block counters {seen}")
+            await self.check_counters()
+        else:
+            for name, addr in self.model.counter_addrs():
+                if name.split(".")[-1] in unmodelled:
+                    continue
+                value = await self.read64(addr)
+                if value != self.model.counter(addr):
+                    self.error(f"counter {name} at 0x{addr:04x}: read {value}, model {self.model.counter(addr)}")
+            if seen["ADMIT"] != model["ADMIT"]:
+                self.error(f"ADMIT {seen['ADMIT']}, model {model['ADMIT']} after {len(self.lost)} lost packets")
+            counted = seen["DROP_OVERRUN"] + sum(seen[reason] - model[reason] for reason in regs.DROP_REASONS)
+            if counted != len(self.lost):
+                self.error(f"{len(self.lost)} packets lost, {counted} drops counted: {seen}")
+            if seen["DROP_NO_FREE_CELL"]:
+                self.error(f"DROP_NO_FREE_CELL {seen['DROP_NO_FREE_CELL']}")
+        await self.check_idle_state(QPNS)
+        unseen = [record for record in self.offered() if record.outcome is None]
+        if unseen:
+            self.error(f"{len(unseen)} frames never reached the model")
+        if self.cnp_seen != self.model.cnp_requests:
+            self.error(f"{len(self.cnp_seen)} CNP requests, model {len(self.model.cnp_requests)}")
+        for key, queue in self.expected.items():
+            if queue:
+                self.error(f"{len(queue)} packets missing on queue {key}")
+        return figures
+
+    def report(self, title, figures):
+        self.log.info(
+            "%s: %d frames offered, %d delivered, %d lost; offered %.3f Gb/s of frame bytes (%.3f Gb/s on the "
+            "wire) over %.1f cycles, MAC beats over %d cycles, delivered %.3f Gb/s over %d cycles, backlog at "
+            "most %d packets; counters %s; lost %s",
+            title, figures["frames"], figures["delivered"], figures["lost"], figures["offered_gbps"],
+            figures["wire_gbps"], figures["wire_cycles"], figures["mac_cycles"], figures["delivered_gbps"],
+            figures["host_cycles"], figures["max_backlog"], figures["counters"], figures["lost_by"])
+
+    def check_rate(self, figures):
+        if figures["delivered_gbps"] < figures["offered_gbps"]:
+            self.error(f"host took {figures['delivered_gbps']:.3f} Gb/s, offered {figures['offered_gbps']:.3f} Gb/s")
+
+
+async def run_rate(dut, title, plans, num_ports, mac_w, wire_rate, seed, strict, max_cycles):
+    env = RateEnv(dut, seed, num_ports, mac_w, wire_rate)
+
+    async def body():
+        await env.bring_up_rate()
+        env.load(plans, seed)
+        figures = await env.finish_rate(strict)
+        env.report(title, figures)
+        if strict:
+            env.check_rate(figures)
+        env.check()
+
+    await watchdog(body(), max_cycles)
