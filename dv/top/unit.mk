@@ -51,3 +51,14 @@ top_kp4_rate_overload.SOURCES := rtl/kp4.f
 top_kp4_rate_overload.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_rate_overload.DEFINES := KP_CHK_ALLOW_OVERLOAD
 top_kp4_rate_overload.MODULE := test_top_kp4_rate_overload
+
+# bounded waits with a header or drop event every cycle
+WAIT_TOP_TESTS := qp_wait stat_wait
+
+TESTS += $(addprefix top_,$(WAIT_TOP_TESTS))
+
+$(foreach test,$(WAIT_TOP_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(WAIT_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
+$(foreach test,$(WAIT_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(WAIT_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(WAIT_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
