@@ -28,23 +28,32 @@ $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=1
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
 
-# line rate on every frame length and above it, on both builds
-RATE_TOP_TESTS := rate rate_overload
+# line rate with short frames on both builds
+RATE_TOP_TESTS := rate
+KP4_RATE_TOP_TESTS := kp4_rate
 
-TESTS += $(addprefix top_,$(RATE_TOP_TESTS))
+# Line rate over every frame length, and the same mix above it, on Verilator only: the paced MAC
+# driver steps every port in Python each cycle, and each of these runs takes two to three minutes.
+RATE_TOP_TESTS_VERILATOR := rate_sweep rate_overload
+KP4_RATE_TOP_TESTS_VERILATOR := kp4_rate_sweep
 
-$(foreach test,$(RATE_TOP_TESTS),$(eval top_$(test).TOP := kp_top))
-$(foreach test,$(RATE_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
-$(foreach test,$(RATE_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
-$(foreach test,$(RATE_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+TESTS += $(addprefix top_,$(RATE_TOP_TESTS) $(RATE_TOP_TESTS_VERILATOR))
+TESTS += $(addprefix top_,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR))
 
-TESTS += top_kp4_rate
-top_kp4_rate.TOP := kp_top
-top_kp4_rate.SOURCES := rtl/kp4.f
-top_kp4_rate.PARAMS := NUM_PORTS=4 MAC_W=128
-top_kp4_rate.MODULE := test_top_kp4_rate
+$(foreach test,$(RATE_TOP_TESTS) $(RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(RATE_TOP_TESTS) $(RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).SOURCES := rtl/kp1.f))
+$(foreach test,$(RATE_TOP_TESTS) $(RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(RATE_TOP_TESTS) $(RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(RATE_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
 
-# four ports over the line rate fill the ingress accumulator, whose checker is then turned off
+$(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).SOURCES := rtl/kp4.f))
+$(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(KP4_RATE_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
+
+# above line rate on four ports, on Verilator only for the reason above; the ingress accumulator
+# fills, so its overflow checker is turned off
 TESTS += top_kp4_rate_overload
 top_kp4_rate_overload.TOP := kp_top
 top_kp4_rate_overload.SOURCES := rtl/kp4.f
