@@ -18,8 +18,8 @@ QPNS = (0x000C01, 0x010C02, 0x000C03, 0x020C04)
 SWEEP_LENGTHS = list(range(64, 9217, 65)) + [64, 65, 127, 128, 129, 9215, 9216]
 RUN_LENGTHS = (64, 65, 127, 128, 129)
 
-# Minimum frames open and close the sweep. The host bus is faster than the wire, so by the last of them the
-# host has caught up with any jumbo frame ahead, and the first and last frames see the same latency.
+# Minimum frames open and close every plan. The host bus is faster than the wire, so by the last of them the
+# host has caught up with any longer frame ahead, and the first and last packets leave with the same latency.
 GUARD_FRAMES = 128
 
 KINDS = (
@@ -93,7 +93,7 @@ def build_frame(kind, wire_len, index, rng):
 
 
 def sweep_plan(num_ports, seed, per_length=4):
-    """Per port, the sweep pairs of length and kind, shuffled, between two runs of 64-byte frames.
+    """Per port, the sweep pairs of length and kind, shuffled, between the guards.
 
     Each length is sent per_length times. The kinds rotate so that every kind meets every residue modulo 64.
     """
@@ -105,20 +105,23 @@ def sweep_plan(num_ports, seed, per_length=4):
             plans[copy % num_ports].append((length, kind))
     for plan in plans:
         rng.shuffle(plan)
-        plan[:0] = [(64, KINDS[0])] * GUARD_FRAMES
-        plan += [(64, KINDS[0])] * GUARD_FRAMES
-    return plans
+    return [guarded(plan) for plan in plans]
+
+
+def guarded(plan):
+    guard = [(64, KINDS[0])] * GUARD_FRAMES
+    return guard + plan + guard
 
 
 def run_plan(num_ports, lengths, frames_per_port):
-    """Sustained runs of one length each, cycling over the kinds that fit in it."""
+    """Sustained runs of one length each, cycling over the kinds that fit in it, between the same guards."""
     plans = [[] for _ in range(num_ports)]
     for length in lengths:
         fitting = [kind for kind in KINDS if kind_minimum(kind) <= length]
         for port in range(num_ports):
             for count in range(frames_per_port):
                 plans[port].append((length, fitting[(count + port) % len(fitting)]))
-    return plans
+    return [guarded(plan) for plan in plans]
 
 
 class PortFeed:
