@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
-from csr_bench import RESP_OKAY, RESP_SLVERR, CsrBench, PORT_EVENT_WIDTHS
+from csr_bench import CLOCK_PERIOD_PS, RESP_OKAY, RESP_SLVERR, CsrBench, PORT_EVENT_WIDTHS
 from csr_map import (
     PRIOS,
     cfg_fields,
@@ -285,7 +285,7 @@ async def drop_counters(dut):
     # back to back on one counter, alternating pairs, then a random stream at one event a cycle
     await drive([(3 % bench.nq, 1)] * 20)
     await drive([(0, 0), (0, 0), (bench.nq - 1, 3), (0, 0), (bench.nq - 1, 3)] * 6)
-    # the random stream has a stretch of one event every cycle, in which register reads must wait
+    # the random stream has a stretch of one event every cycle
     stream = []
     for step in range(1500):
         if random.random() < 0.85 or 600 <= step < 900:
@@ -313,8 +313,10 @@ async def drop_counters(dut):
             assert got == expected[qid][reason], f"drop counter {qid}/{reason}: {got}, expected {expected[qid][reason]}"
 
 
-def drop_counter_entry(dut, qid, reason):
-    return dut.u_drop.u_ram.mem[qid * REASONS + reason]
+def set_drop_counter(dut, qid, reason, value):
+    """Both copies of the counter memory, the one the events update and the one register reads see."""
+    for ram in (dut.u_drop.u_ram, dut.u_drop.u_read_ram):
+        ram.mem[qid * REASONS + reason].value = value
 
 
 async def drive_drops(dut, events):
@@ -342,7 +344,7 @@ async def drop_counter_carries(dut):
     }
     await FallingEdge(dut.clk)
     for (qid, reason), value in starts.items():
-        drop_counter_entry(dut, qid, reason).value = value
+        set_drop_counter(dut, qid, reason, value)
     await bench.wait(2)
     expected = dict(starts)
 
@@ -367,7 +369,7 @@ async def drop_counter_carries(dut):
     key = (0, 1)
     addr = drop_counter_addr(*key)
     await FallingEdge(dut.clk)
-    drop_counter_entry(dut, *key).value = 0x0000_0005_FFFF_FFFF
+    set_drop_counter(dut, *key, 0x0000_0005_FFFF_FFFF)
     await bench.wait(2)
     low = await bench.read_ok(addr)
     await drive_drops(dut, [key] * 3)
@@ -386,7 +388,7 @@ async def drop_counter_hammer(dut):
     first = (1 << 32) - 8
     cycles = 3000
     await FallingEdge(dut.clk)
-    drop_counter_entry(dut, qid, reason).value = first
+    set_drop_counter(dut, qid, reason, first)
     await bench.wait(2)
 
     # one event every cycle on the counter while its register is read without a pause
@@ -420,6 +422,74 @@ async def drop_counter_hammer(dut):
     dut._log.info("%d reads ran into the stream, the first %s", len(reads), reads[:3])
     got = await bench.read64(addr)
     assert got == first + cycles, f"count {got:#x}, expected {first + cycles:#x}"
+
+
+@cocotb.test()
+async def drop_counter_read_bound(dut):
+    """A drop event every cycle on random counters; every register read of a drop counter returns within
+    16 cycles of its address being accepted, with a count between the events driven before the accept and
+    those driven before the data."""
+    bench = await start(dut)
+    rng = random.Random(23)
+    cycles = 4000
+    bound = 16
+    expected = [[0] * REASONS for _ in range(bench.nq)]
+    hot = (bench.nq - 1, 1)
+    history = {}
+
+    async def hammer():
+        for step in range(cycles):
+            await FallingEdge(dut.clk)
+            qid, reason = hot if step % 3 else (rng.randrange(bench.nq), rng.randrange(REASONS))
+            dut.ad_drop_valid.value = 1
+            dut.ad_drop_qid.value = qid
+            dut.ad_drop_reason.value = reason
+            expected[qid][reason] += 1
+            history.setdefault((qid, reason), []).append(bench.cycle)
+        await FallingEdge(dut.clk)
+        dut.ad_drop_valid.value = 0
+
+    # address accept and read data, in cycles of the bench
+    accepts = []
+    returns = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                accepts.append(bench.cycle)
+            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+                returns.append(bench.cycle)
+
+    watcher = cocotb.start_soon(watch())
+    driver = cocotb.start_soon(hammer())
+    await bench.wait(5)
+    checked = 0
+    while not driver.done():
+        key = hot if checked % 2 else (rng.randrange(bench.nq), rng.randrange(REASONS))
+        addr = drop_counter_addr(*key)
+        first = len(accepts)
+        value = await bench.read_ok(addr)
+        accept = accepts[first]
+        returned = returns[first]
+        assert returned - accept <= bound, f"read of {addr:#x} took {returned - accept} cycles"
+
+        # the count before or after each event that meets the read, none lost
+        events = history.get(key, [])
+        low = sum(1 for cycle in events if cycle < accept - 4)
+        high = sum(1 for cycle in events if cycle <= returned)
+        assert low <= value <= high, f"drop counter {key} read {value} outside {low}..{high}"
+        checked += 1
+    await driver
+    watcher.kill()
+    await bench.wait(10)
+    assert checked > 100, f"only {checked} reads ran into the stream"
+    assert len(accepts) == len(returns)
+    for qid in range(bench.nq):
+        for reason in range(REASONS):
+            got = await bench.read64(drop_counter_addr(qid, reason))
+            assert got == expected[qid][reason], f"drop counter {qid}/{reason}: {got}, expected {expected[qid][reason]}"
 
 
 @cocotb.test()
@@ -573,6 +643,50 @@ async def q_channel_accept_and_exit(dut):
     value, resp = await read
     assert resp == RESP_OKAY and value == 0x4B500000 | bench.num_ports
     assert int(dut.cs_qstopped.value) == 0 and int(dut.cs_rx_hold.value) == 0
+
+
+async def edges_until(dut, name, value, limit=10):
+    for edge in range(1, limit + 1):
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ps")
+        if int(getattr(dut, name).value) == value:
+            return edge
+    raise AssertionError(f"{name} did not reach {value} within {limit} edges")
+
+
+@cocotb.test()
+async def q_channel_synchronizer(dut):
+    """qreqn changes at any point of a cycle; the outputs answer at the third edge, after two synchronizer stages."""
+    bench = await start(dut)
+    rng = random.Random(17)
+    period = CLOCK_PERIOD_PS
+    for trial in range(24):
+        await RisingEdge(dut.clk)
+        await Timer(rng.randint(1, period - 1), unit="ps")
+        dut.qreqn.value = 0
+        deny = trial % 3 == 2
+        if deny:
+            dut.sc_busy.value = 1
+        edges = await edges_until(dut, "qdeny" if deny else "qacceptn", 1 if deny else 0)
+        assert edges == 3, f"stop answered at edge {edges}"
+        await bench.wait(rng.randint(0, 4))
+        await Timer(rng.randint(1, period - 1), unit="ps")
+        dut.qreqn.value = 1
+        edges = await edges_until(dut, "qdeny" if deny else "qacceptn", 0 if deny else 1)
+        assert edges == 3, f"release answered at edge {edges}"
+        dut.sc_busy.value = 0
+
+    # a low pulse of qreqn that no rising edge samples is not seen
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+        await Timer(period // 8, unit="ps")
+        dut.qreqn.value = 0
+        await Timer(rng.randint(1, period // 2), unit="ps")
+        dut.qreqn.value = 1
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+            await Timer(1, unit="ps")
+            assert int(dut.qacceptn.value) == 1 and int(dut.qdeny.value) == 0, "a pulse between edges was taken"
 
 
 @cocotb.test()
