@@ -589,10 +589,20 @@ class KpModel:
         elif queue.floor_used:
             queue.floor_used -= 1
         self.charged_total -= 1
+        if queue.drop_mode and not queue.occupancy:
+            queue.drop_mode = False
         if queue.xoff and not queue.hdrm_used:
             floor = self.queue_cfg(queue.port, queue.prio, regs.Q_FLOOR)
             if queue.occupancy < floor + self.queue_cfg(queue.port, queue.prio, regs.Q_XON):
                 self._set_xoff(queue, False)
+
+    def storm(self, port, prio):
+        """The storm watchdog puts a queue in drop mode, which sends an XON."""
+        queue = self.queues[8 * port + prio]
+        queue.drop_mode = True
+        self._set_xoff(queue, False)
+        self.global_stats["STORM"] += 1
+        self.int_status |= 1 << regs.INT_STORM
 
     def _set_xoff(self, queue, state):
         if queue.xoff == state:
