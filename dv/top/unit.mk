@@ -27,3 +27,27 @@ $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
+
+# clock gating, bank sleep and the Q-Channel, on both builds
+POWER_TOP_TESTS := power_load bank_sleep qchannel
+
+TESTS += $(addprefix top_,$(POWER_TOP_TESTS)) $(addprefix top_kp4_,$(POWER_TOP_TESTS)) top_kp4_port_gating
+
+$(foreach test,$(POWER_TOP_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(POWER_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
+$(foreach test,$(POWER_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(POWER_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(POWER_TOP_TESTS),$(eval top_kp4_$(test).TOP := kp_top))
+$(foreach test,$(POWER_TOP_TESTS),$(eval top_kp4_$(test).SOURCES := rtl/kp4.f))
+$(foreach test,$(POWER_TOP_TESTS),$(eval top_kp4_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(POWER_TOP_TESTS),$(eval top_kp4_$(test).MODULE := test_top_$(test)))
+top_kp4_port_gating.TOP := kp_top
+top_kp4_port_gating.SOURCES := rtl/kp4.f
+top_kp4_port_gating.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_port_gating.MODULE := test_top_port_gating
+
+# the load and bank sleep tests check the monitor in Python every cycle for
+# some 150,000 cycles and take minutes, so they run on Verilator only
+top_qchannel.SIGNOFF := yes
+top_kp4_qchannel.SIGNOFF := yes
+top_kp4_port_gating.SIGNOFF := yes
