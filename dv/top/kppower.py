@@ -14,6 +14,9 @@ NUM_CELLS = 16384
 CAP_CELLS = NUM_CELLS - 256
 QPNS = (0x000C01, 0x000C02, 0x010C03, 0x020C04)
 
+# a fifth of the reset value, so that the banks fall asleep within 7,000 cycles
+SLEEP_IDLE_US = 20
+
 # RoCEv2 payload sizes and weights: acknowledgements, short messages and
 # segments of the 1024, 2048 and 4096 byte path MTUs
 PAYLOAD_MIX = ((0, 30), (64, 10), (256, 10), (512, 10), (1024, 15), (2048, 10), (4096, 15))
@@ -245,9 +248,10 @@ class PowerEnv(DrivenEnv):
             self.monitor = Monitor(self)
         return self.monitor
 
-    async def bring_up(self, shared_pool=14000, alpha=3, floor=32, ports=None, qpns=QPNS):
+    async def bring_up(self, shared_pool=14000, alpha=3, floor=32, ports=None, qpns=QPNS, sleep_idle=SLEEP_IDLE_US):
         await self.reset()
         await self.wait_init()
+        await self.write(regs.SLEEP_IDLE, sleep_idle)
         await self.write(regs.SHARED_POOL, shared_pool)
         for port in range(self.num_ports):
             for prio in range(8):
@@ -263,7 +267,7 @@ class PowerEnv(DrivenEnv):
         status = await self.read(regs.STATUS)
         return (status >> regs.STATUS_BANK_AWAKE_LSB) & 0xFF, (status >> regs.STATUS_BANK_LIVE_LSB) & 0xFF
 
-    async def wait_banks_asleep(self, max_cycles=60000):
+    async def wait_banks_asleep(self, max_cycles=20000):
         """Waits until only bank 0 is awake, as SLEEP_IDLE of an empty buffer gives."""
         start = self.cycle
         while self.cycle - start < max_cycles:

@@ -25,7 +25,7 @@ async def low_occupancy_sleep(dut):
     env = PowerEnv(dut, 711)
     maker = FrameMaker(random.Random(711))
     sources = [PacedSource(env, port, LINE_GBPS[env.num_ports], maker) for port in range(env.num_ports)]
-    headroom = 160 * env.num_ports
+    headroom = 70 * env.num_ports
     for port, source in enumerate(sources):
         source.allow = lambda: env.buffered_cells() + headroom < FILL_HIGH
         env.driver.set_source(port, source)

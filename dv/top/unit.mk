@@ -46,8 +46,7 @@ top_kp4_port_gating.SOURCES := rtl/kp4.f
 top_kp4_port_gating.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_port_gating.MODULE := test_top_port_gating
 
-# the load and bank sleep tests check the monitor in Python every cycle for
-# some 150,000 cycles and take minutes, so they run on Verilator only
+# the load, bank sleep and port gating tests check the monitor in Python every
+# cycle with ports at line rate, which takes minutes, so they run on Verilator only
 top_qchannel.SIGNOFF := yes
 top_kp4_qchannel.SIGNOFF := yes
-top_kp4_port_gating.SIGNOFF := yes
