@@ -44,6 +44,9 @@ module kp_ecn (
   localparam PROD_W = KP_CNT_W + KP_SLOPE_W;
   localparam HALF_W = KP_SLOPE_W / 2;
   localparam PART_W = KP_CNT_W + HALF_W;
+  localparam SLICE_W = 4;
+  localparam SLICES = KP_SLOPE_W / SLICE_W;
+  localparam SLICE_PROD_W = KP_CNT_W + SLICE_W;
   localparam CNP_REC_W = KP_CNP_PORT_LSB + KP_PORT_W;
   localparam CNP_FIFO_DEPTH = 4;
   localparam SEL_W = $clog2(NQ);
@@ -107,6 +110,9 @@ module kp_ecn (
   reg [CNT_W-1:0] ec_q_min_s2;
   reg [CNT_W-1:0] ec_q_max_s2;
   reg [KP_SLOPE_W-1:0] ec_q_slope_s2;
+  reg [CNT_W-1:0] ec_qp_min_s2;
+  reg [CNT_W-1:0] ec_qp_max_s2;
+  reg [KP_SLOPE_W-1:0] ec_qp_slope_s2;
   wire ec_clk_s2;
 
   kp_clock_gate u_gate_s2 (
@@ -116,10 +122,15 @@ module kp_ecn (
       .gate_clk(ec_clk_s2)
   );
 
+  // The QP thresholds are taken here too, so that every term of a judgement comes from
+  // one active register set even when a COMMIT falls between stages 1 and 2.
   always @(posedge ec_clk_s2) begin
     ec_q_min_s2 <= cs_ecn_min[ec_qid_s1*CNT_W+:CNT_W];
     ec_q_max_s2 <= cs_ecn_max[ec_qid_s1*CNT_W+:CNT_W];
     ec_q_slope_s2 <= cs_ecn_slope[ec_qid_s1*KP_SLOPE_W+:KP_SLOPE_W];
+    ec_qp_min_s2 <= cs_qp_ecn_min;
+    ec_qp_max_s2 <= cs_qp_ecn_max;
+    ec_qp_slope_s2 <= cs_qp_ecn_slope;
   end
 
   // stage 2: depth against min and max
@@ -130,10 +141,11 @@ module kp_ecn (
   reg ec_q_above_s3;
   reg [PART_W-1:0] ec_q_low_s3;
   reg [PART_W-1:0] ec_q_high_s3;
+  reg [PROD_W-1:0] ec_q_base_s3;
   reg ec_qp_below_s3;
   reg ec_qp_above_s3;
-  reg [PART_W-1:0] ec_qp_low_s3;
-  reg [PART_W-1:0] ec_qp_high_s3;
+  reg [SLICES*SLICE_PROD_W-1:0] ec_qp_slices_s3;
+  reg [PROD_W-1:0] ec_qp_base_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,26 +166,42 @@ module kp_ecn (
       .gate_clk(ec_clk_s3)
   );
 
-  // the multiply is split by slope halves, and stage 3 adds the two parts
-  wire [CNT_W-1:0] ec_q_diff_s2 = ad_qdepth_s2 - ec_q_min_s2;
-  wire [CNT_W-1:0] ec_qp_diff_s2 = qc_occ_s2 - cs_qp_ecn_min;
-  wire [PART_W-1:0] ec_q_diff_wide_s2 = {{HALF_W{1'b0}}, ec_q_diff_s2};
-  wire [PART_W-1:0] ec_qp_diff_wide_s2 = {{HALF_W{1'b0}}, ec_qp_diff_s2};
+  // queue product, split by slope halves that stage 3 adds
+  // (d - min) * slope is formed as d * slope - min * slope, and stage 3 takes off the
+  // second product, so the late depth goes straight into the multiplier. The two
+  // differ only when d is below min, where the judgement does not use the product.
+  wire [PROD_W-1:0] ec_q_min_wide_s2 = {{KP_SLOPE_W{1'b0}}, ec_q_min_s2};
+  wire [PROD_W-1:0] ec_q_slope_wide_s2 = {{CNT_W{1'b0}}, ec_q_slope_s2};
+  wire [PROD_W-1:0] ec_qp_min_wide_s2 = {{KP_SLOPE_W{1'b0}}, ec_qp_min_s2};
+  wire [PROD_W-1:0] ec_qp_slope_wide_s2 = {{CNT_W{1'b0}}, ec_qp_slope_s2};
+  wire [PART_W-1:0] ec_q_depth_wide_s2 = {{HALF_W{1'b0}}, ad_qdepth_s2};
+  wire [SLICE_PROD_W-1:0] ec_qp_depth_wide_s2 = {{SLICE_W{1'b0}}, qc_occ_s2};
   wire [PART_W-1:0] ec_q_slope_low_s2 = {{CNT_W{1'b0}}, ec_q_slope_s2[HALF_W-1:0]};
   wire [PART_W-1:0] ec_q_slope_high_s2 = {{CNT_W{1'b0}}, ec_q_slope_s2[KP_SLOPE_W-1:HALF_W]};
-  wire [PART_W-1:0] ec_qp_slope_low_s2 = {{CNT_W{1'b0}}, cs_qp_ecn_slope[HALF_W-1:0]};
-  wire [PART_W-1:0] ec_qp_slope_high_s2 = {{CNT_W{1'b0}}, cs_qp_ecn_slope[KP_SLOPE_W-1:HALF_W]};
 
   always @(posedge ec_clk_s3) begin
     ec_q_below_s3  <= (ad_qdepth_s2 < ec_q_min_s2);
     ec_q_above_s3  <= (ad_qdepth_s2 > ec_q_max_s2);
-    ec_q_low_s3    <= ec_q_diff_wide_s2 * ec_q_slope_low_s2;
-    ec_q_high_s3   <= ec_q_diff_wide_s2 * ec_q_slope_high_s2;
-    ec_qp_below_s3 <= (qc_occ_s2 < cs_qp_ecn_min);
-    ec_qp_above_s3 <= (qc_occ_s2 > cs_qp_ecn_max);
-    ec_qp_low_s3   <= ec_qp_diff_wide_s2 * ec_qp_slope_low_s2;
-    ec_qp_high_s3  <= ec_qp_diff_wide_s2 * ec_qp_slope_high_s2;
+    ec_q_low_s3    <= ec_q_depth_wide_s2 * ec_q_slope_low_s2;
+    ec_q_high_s3   <= ec_q_depth_wide_s2 * ec_q_slope_high_s2;
+    ec_q_base_s3   <= ec_q_min_wide_s2 * ec_q_slope_wide_s2;
+    ec_qp_below_s3 <= (qc_occ_s2 < ec_qp_min_s2);
+    ec_qp_above_s3 <= (qc_occ_s2 > ec_qp_max_s2);
+    ec_qp_base_s3  <= ec_qp_min_wide_s2 * ec_qp_slope_wide_s2;
   end
+
+  // The QP occupancy comes late from the QP pipeline's forwarding, so its product is
+  // split by slope quarters here, and stage 3 adds the quarters and takes the base off.
+  genvar sl;
+  generate
+    for (sl = 0; sl < SLICES; sl = sl + 1) begin : g_qp_slice
+      wire [SLICE_PROD_W-1:0] slope = {{CNT_W{1'b0}}, ec_qp_slope_s2[sl*SLICE_W+:SLICE_W]};
+
+      always @(posedge ec_clk_s3) begin
+        ec_qp_slices_s3[sl*SLICE_PROD_W+:SLICE_PROD_W] <= ec_qp_depth_wide_s2 * slope;
+      end
+    end
+  endgenerate
 
   // stage 3: draw and mark
   wire [KP_PORT_W-1:0] ec_port_s3 = qc_he_data_s3[KP_HE_PORT_LSB+:KP_PORT_W] & PORT_MASK;
@@ -215,8 +243,17 @@ module kp_ecn (
     end
   endgenerate
 
-  wire [PROD_W-1:0] ec_q_prod_s3 = {ec_q_high_s3, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, ec_q_low_s3};
-  wire [PROD_W-1:0] ec_qp_prod_s3 = {ec_qp_high_s3, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, ec_qp_low_s3};
+  wire [PROD_W-1:0] ec_q_prod_s3 = {ec_q_high_s3, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, ec_q_low_s3} - ec_q_base_s3;
+  reg [PROD_W-1:0] ec_qp_prod_s3;
+  integer sq;
+
+  always @(*) begin
+    ec_qp_prod_s3 = {PROD_W{1'b0}} - ec_qp_base_s3;
+    for (sq = 0; sq < SLICES; sq = sq + 1) begin
+      ec_qp_prod_s3 = ec_qp_prod_s3 +
+          ({{(PROD_W - SLICE_PROD_W) {1'b0}}, ec_qp_slices_s3[sq*SLICE_PROD_W+:SLICE_PROD_W]} << (sq * SLICE_W));
+    end
+  end
   wire [PROD_W-1:0] ec_draw_wide_s3 = {{(PROD_W - KP_LFSR_W) {1'b0}}, ec_draw_s3};
   wire ec_q_judge_s3 = !ec_q_below_s3 && (ec_q_above_s3 || (ec_q_prod_s3 > ec_draw_wide_s3));
   wire ec_qp_judge_s3 = qc_known_s3 && !ec_qp_below_s3 &&
