@@ -101,9 +101,18 @@ module kp_link_dram (
   );
 
   // buffer next state; the slot at the write pointer is free whenever a write comes
+  // The count is formed for a cycle with a read and for one without, and the read
+  // enable, which comes late from the dequeue pick, only chooses between them.
   wire enqueue = dr_wr_en && !bypass;
-  wire [BC_W-1:0] buf_next_count = buf_count_q - {{(BC_W - 1) {1'b0}}, drain}
-                                 + {{(BC_W - 1) {1'b0}}, enqueue};
+  wire idle_drain = access_ok && buf_nonempty;
+  wire idle_bypass = access_ok && !buf_nonempty && dr_wr_en;
+  wire [BC_W-1:0] read_next_count = buf_count_q + {{(BC_W - 1) {1'b0}}, dr_wr_en};
+  wire [BC_W-1:0] idle_next_count = buf_count_q - {{(BC_W - 1) {1'b0}}, idle_drain}
+                                  + {{(BC_W - 1) {1'b0}}, dr_wr_en && !idle_bypass};
+  wire read_near_full = read_next_count > BUF_LIMIT;
+  wire idle_near_full = idle_next_count > BUF_LIMIT;
+  wire [BC_W-1:0] buf_next_count = dr_rd_en ? read_next_count : idle_next_count;
+  wire buf_next_near_full = dr_rd_en ? read_near_full : idle_near_full;
 
   wire buf_clk;
   kp_clock_gate u_buf_gate (
@@ -152,7 +161,7 @@ module kp_link_dram (
         rd_ptr_q <= rd_ptr_q + {{(BI_W - 1) {1'b0}}, drain};
       end
       buf_count_q <= dr_sleep ? {BC_W{1'b0}} : buf_next_count;
-      near_full_q <= !dr_sleep && (buf_next_count > BUF_LIMIT);
+      near_full_q <= !dr_sleep && buf_next_near_full;
       if (dr_rd_en) begin
         fwd_q <= hit;
         fwd_slot_q <= hit_slot;

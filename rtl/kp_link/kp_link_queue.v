@@ -76,6 +76,7 @@ module kp_link_queue (
   wire [NQ*PD_W-1:0] tail_desc_all;
   wire [NQ-1:0] single_all;
   wire [NQ-1:0] fwd_all;
+  wire [NQ*BANKS-1:0] read_bank_all;
 
   reg ready_q;
   reg deq1_valid_q;
@@ -107,7 +108,6 @@ module kp_link_queue (
 
   // a row whose write still waits in the write register is taken from there, not read
   wire deq_fwd = write_valid_q && fwd_all[deq_index];
-  wire deq_read = deq_fire && !deq_single && !deq_fwd;
 
   // descriptor of the dequeued packet, one cycle later
   wire [WORD_W-1:0] desc_word = deq1_fwd_q ? deq1_fwd_word_q : dr_rd_data[deq1_bank_q*WORD_W+:WORD_W];
@@ -184,8 +184,30 @@ module kp_link_queue (
       // compared per queue so that the dequeue index only picks the result
       assign single_all[q] = head_q == tail_head_q;
       assign fwd_all[q] = head_q == write_cell_q;
+
+      // the bank a dequeue of this queue would read, ahead of the pick
+      wire needs_read = !single_all[q] && !(write_valid_q && fwd_all[q]);
+      wire [BANK_W-1:0] head_bank = head_q[CELL_W-1:ROW_W];
+      genvar rb;
+      for (rb = 0; rb < BANKS; rb = rb + 1) begin : g_read_bank
+        assign read_bank_all[q*BANKS+rb] = needs_read && (head_bank == rb) && (deq_index == q);
+      end
     end
   endgenerate
+
+  // read enable of each bank, from the queues' own terms and the dequeue index alone
+  reg [BANKS-1:0] bank_read;
+  integer rq;
+  integer rk;
+
+  always @(*) begin
+    bank_read = {BANKS{1'b0}};
+    for (rk = 0; rk < BANKS; rk = rk + 1) begin
+      for (rq = 0; rq < NQ; rq = rq + 1) begin
+        bank_read[rk] = bank_read[rk] | read_bank_all[rq*BANKS+rk];
+      end
+    end
+  end
 
   // descriptor rams
   genvar b;
@@ -200,7 +222,7 @@ module kp_link_queue (
           .rst_n(rst_n),
           .dr_sleep(bf_bank_sleep[b]),
           .dr_bank_awake(bf_bank_awake[b]),
-          .dr_rd_en(deq_read && (deq_bank == b)),
+          .dr_rd_en(deq_fire && bank_read[b]),
           .dr_rd_row(deq_head[ROW_W-1:0]),
           .dr_rd_data(dr_rd_data[b*WORD_W+:WORD_W]),
           .dr_wr_en(write_valid_q && (write_bank == b)),
