@@ -59,20 +59,24 @@ the asynchronous resets, whose tree is built in layout.
 Run                Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                                     (ps)      (ps)       WNS (ps)  TNS (ps)
 =================  =======  =========  ===========  ========  =========  ========  ========
-KP1                155,298  43,289     573,486      1         477        -195      -32,198
-KP4                267,570  74,328     591,768      10        564        -139      -1,007
-Admission, KP1     10,237   1,872      10,318       29        384        -147      -412
-Admission, KP4     20,145   3,434      11,778       17        527        -24       -24
+KP1                157,071  43,504     573,674      65        711        -30       -331
+KP4                268,068  74,544     591,927      69        663        45        0
+Admission, KP1     11,330   2,056      10,499       77        505        -78       -319
+Admission, KP4     21,138   3,619      11,955       161       540        208       0
 =================  =======  =========  ===========  ========  =========  ========  ========
 
-Every row was measured by ``make synth``, and each run has a target of its
-own: ``synth-kp1``, ``synth-kp4``, ``synth-admission_kp1`` and
-``synth-admission_kp4``. The ``fakeram7_2048x39`` and ``fakeregfile_128x64``
-macros take most of the area. Setup counts as met
-only where the estimate and the fan-out figure both meet the clock, so the
-target reports it as not met for every run. The estimate keeps little margin
-because the tool spends spare time on area. The fan-out figure shows the paths
-that are deep enough to fail once wires are added, unless layout repairs them.
+Each row was measured by its own target: ``make synth-kp1``, ``make synth-kp4``,
+``make synth-admission_kp1`` and ``make synth-admission_kp4``, and
+``build/synth/summary.txt`` was written from the four runs by the summary script
+that ``make synth`` calls. The ``fakeram7_2048x39`` and
+``fakeregfile_128x64`` macros take most of the area. Setup counts as met only
+where the estimate and the fan-out figure both meet the clock. KP4 meets both.
+KP1 meets the estimate and misses the fan-out figure by 30 ps on one path of
+the free lists, given below. The estimate keeps little margin because the tool
+spends spare time on area. Paths within about 200 ps of the clock moved by up
+to that much between runs on nearly the same RTL (the
+checksum stage of ``u_icrc``, whose RTL did not change, was between -86 ps and
+187 ps), so a figure near zero can change sign on an unrelated edit.
 
 Units
 =====
@@ -85,65 +89,87 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_sched        258 of 3,211     -195      0 of 3,251       23
-u_link         222 of 16,933    -158      9 of 33,092      -79
-u_admission    1 of 5,047       -4        11 of 8,195      -139
-u_icrc         0 of 2,734       110       0 of 3,945       98
-u_csr_pm       0 of 8,535       281       0 of 26,018      213
-u_buf          0 of 21,524      908       0 of 21,568      1,449
-u_pfc          0 of 461         1,074     0 of 1,834       446
-u_parser       0 of 1,261       1,176     0 of 2,026       1,199
-u_ingress      0 of 2,227       1,408     0 of 5,771       421
-Output ports   0 of 935         1,559     0 of 1,289       1,534
+u_link         11 of 16,933     -30       0 of 33,092      88
+u_icrc         0 of 2,734       133       0 of 3,945       187
+u_admission    0 of 5,232       183       0 of 8,381       45
+u_sched        0 of 3,242       250       0 of 3,282       369
+u_csr_pm       0 of 8,535       289       0 of 26,018      300
+u_ingress      0 of 2,227       1,360     0 of 5,771       390
+u_pfc          0 of 461         1,109     0 of 1,834       630
+u_parser       0 of 1,261       1,232     0 of 2,026       754
+u_buf          0 of 21,524      1,134     0 of 21,568      1,442
+Output ports   0 of 935         1,571     0 of 1,289       1,477
 =============  ===============  ========  ===============  ========
 
-The worst path of each unit with negative slack follows. Depth counts the
-cells between the launching register and the endpoint, and names are within
-the unit's instance.
+The failing path of the whole builds follows. Depth counts the cells between the launching
+register and the endpoint, and names are within the unit's instance.
 
 =============  =====  ======  =================================  ===================================  ==========================================
 Unit           Build  Slack   Start                              End                                  Logic
                       (ps)
 =============  =====  ======  =================================  ===================================  ==========================================
-u_sched        KP1    -195    ``u_buf.u_out.bf_side_s3[105]``    ``u_sched.u_fmt.sc_hold_data_s1``    Depth 54. The L3 offset of the first
-                                                                                                      cell, bit 105 of the read sideband,
-                                                                                                      selects the bytes of the CE rewrite,
-                                                                                                      and the checksum update (21 full
-                                                                                                      adders, a fan-out of 41) feeds the
-                                                                                                      held beat in the same stage.
-u_link         KP1    -158    ``u_queue.valid_q[3]``             ``u_queue.g_bank[6].u_dram``         Depth 50. Queue state, through the
-                                                                 ``.fwd_kept_q``                      scheduler's pick, to the forward
-                                                                                                      choice of a bank's descriptor write
-                                                                                                      buffer (a fan-out of 91).
-u_link         KP4    -79     ``u_queue.valid_q[22]``            ``u_queue.g_bank[6].u_dram``         The same path into the descriptor
-                                                                 ``.u_ram.g_macro.read_q``            memory's read enable.
-u_admission    KP4    -139    ``u_qpctx.qc_he_s2[4]``            ``u_ecn.ec_q_high_s3[22]``           The queue's ECN minimum and slope are
-                                                                                                      selected by the queue number in the
-                                                                                                      same stage as the subtract and the
-                                                                                                      first half of the multiply.
-u_admission    KP1    -4      ``u_qpctx.qc_he_s2``               ``u_ecn.ec_q_high_s3``               As in KP4.
+u_link         KP1    -30     ``u_buf.u_sleep.bf_sleep_q[0]``    ``g_bank[0].u_free.push_q[2]``       Depth 32. The sleep state of a bank
+                                                                                                      selects the free list's push slots.
 =============  =====  ======  =================================  ===================================  ==========================================
 
 The ten worst paths of each unit, with every cell, are in
 ``build/synth/<run>/units/``.
 
+Timing structure
+================
+
+The paths that missed the clock with wire loads by fan-out were taken apart in
+the RTL as follows. None of these changes alters what is seen at the ports.
+
+=====================  ==================================================================
+Unit                   Structure
+=====================  ==================================================================
+CE rewrite             The ECN byte and the IPv4 checksum are selected at the L3 offset
+(``kp_sched_fmt``)     and updated on the way into the held beat, and put back into the
+                       cell on its way out to the output buffer. The checksum update is
+                       a subtract of the ECN step (one or two) with an end-around
+                       borrow, which gives the same word as the incremental equation.
+Dequeue pick           The strict, round-robin and port picks are formed side by side
+(``kp_sched_arb``)     from one-hot vectors, for the running round and for a new round,
+                       and the replenish decision only chooses between them. The class
+                       and port are taken from a one-hot class.
+Descriptor banks       The read enable of each bank is formed from terms that each queue
+(``kp_link_queue``,    keeps ahead of the pick, so the dequeue index selects only the
+``kp_link_dram``)      result. The write buffer's next count is formed for a cycle with
+                       a read and for one without.
+ECN judgement          The queue's minimum, maximum and slope are selected in stage 1 by
+(``kp_ecn``)           the stage-1 queue number, and the QP thresholds are taken in the
+                       same stage. The product (d - min) * slope is formed as d * slope
+                       less min * slope, which stage 3 takes off, so the late depth goes
+                       straight into the multipliers. The QP product is split by slope
+                       quarters because the QP occupancy arrives late from the QP
+                       pipeline's forwarding.
+=====================  ==================================================================
+
+The scheduler's pick, the descriptor banks' read enables and the write
+buffer's count were shown equal to the previous RTL with Yosys's equivalence
+passes (``equiv_make`` and ``equiv_simple``, and ``equiv_induct`` for the pick),
+for one and four ports. The checksum step was compared with the incremental
+equation for every checksum value and both ECT codepoints. These checks were
+run once and are not part of the repository. The ECN products are covered by
+the unit and top-level tests only.
+
 Admission pipeline
 ==================
 
-Alone, the admission pipeline meets the clock by the estimate (29 ps in KP1
-and 17 ps in KP4) and misses it by the fan-out figure (-147 ps and -24 ps).
-These worst paths run from the bypass flag of the counters selected a cycle
-early, ``u_admit.ad_byp_floor_s2``, to ``u_admit.ad_shared_total``. In the whole
-design the same path meets the clock, and the worst admission path is the
-queue's ECN product given above. The ECN multiply is split over two stages,
-with the two partial products registered between them.
+Alone, the admission pipeline meets the clock by the estimate (77 ps in KP1
+and 161 ps in KP4). By the fan-out figure KP4 meets it (208 ps) and KP1 misses
+it by 78 ps, on the path from the bypass flag of the counters selected a cycle
+early, ``u_admit.ad_byp_floor_s2``, to ``u_admit.ad_hpu_byp_s2``. In the whole
+KP1 design the admission pipeline meets the clock (183 ps). The ECN stage keeps
+494 ps in KP1 and 504 ps in KP4 when the pipeline is built alone.
 
 Checks
 ======
 
 Synthesis refuses a combinational loop, and all four runs completed. The only
 latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
-``kp_clock_gate`` (160 in KP1 and 340 in KP4), and ``make synth`` fails on any other.
+``kp_clock_gate`` (161 in KP1 and 341 in KP4), and ``make synth`` fails on any other.
 
 Not run
 =======
