@@ -1,5 +1,7 @@
 module kp_link_queue_chk #(
-    parameter int NUM_PORTS = 1
+    parameter int NUM_PORTS = 1,
+    parameter int BANKS = 8,
+    parameter int BANK_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,6 +12,8 @@ module kp_link_queue_chk #(
     input logic [4:0] cm_qid,
     input logic deq_fwd,
     input logic deq_single,
+    input logic [BANK_W-1:0] deq_bank,
+    input logic [BANKS-1:0] bank_read,
     input logic [NUM_PORTS*8-1:0] valid_q
 );
 
@@ -30,10 +34,24 @@ module kp_link_queue_chk #(
   a_fwd_not_single :
   assert property (@(posedge clk) disable iff (!rst_n) deq_fire && deq_fwd |-> !deq_single);
 
+  // the per-bank read enables agree with the dequeued queue's head
+  a_bank_read_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_read));
+
+  a_bank_read_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_fire && !deq_single && !deq_fwd |-> bank_read == (BANKS'(1) << deq_bank));
+
+  a_bank_read_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_fire && (deq_single || deq_fwd) |-> bank_read == '0);
+
 endmodule
 
 bind kp_link_queue kp_link_queue_chk #(
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS),
+    .BANKS(BANKS),
+    .BANK_W(BANK_W)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -44,5 +62,7 @@ bind kp_link_queue kp_link_queue_chk #(
     .cm_qid(cm_qid),
     .deq_fwd(deq_fwd),
     .deq_single(deq_single),
+    .deq_bank(deq_bank),
+    .bank_read(bank_read),
     .valid_q(valid_q)
 );
