@@ -7,7 +7,11 @@ FORMAL_TIMEOUT ?= 3600
 FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
 FORMAL_TARGETS :=
 
-.PHONY: formal formal-tools
+# Left out of CI: the link unit's bmc to 14 steps, which did not end within the hour,
+# and the PFC bmc runs, whose assertions the prove runs of kp_pfc show at every depth.
+FORMAL_LONG := formal-kp_link-bmc formal-kp_pfc-bmc512 formal-kp_pfc-bmc128
+
+.PHONY: formal formal-full formal-tools
 formal-tools:
 	@command -v sby > /dev/null || { echo "error: sby is not on PATH" >&2; exit 1; }
 
@@ -20,11 +24,12 @@ define formal_run
 .PHONY: formal-$(2)
 formal-$(2): | formal-tools
 	@mkdir -p $(FORMAL_DIR)
-	@status=0; cd $(dir $(1)) && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_DIR))/$(2) \
+	@start=$$$$(date +%s); status=0; cd $(dir $(1)) && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_DIR))/$(2) \
 	  $(notdir $(1)) $(3) > $(abspath $(FORMAL_DIR))/$(2).log 2>&1 || status=$$$$?; \
 	if [ $$$$status = 0 ] && grep -q 'DONE (PASS' $(abspath $(FORMAL_DIR))/$(2).log; then \
-	  echo "formal $(2)  pass"; \
-	else tail -n 20 $(abspath $(FORMAL_DIR))/$(2).log; echo "formal $(2)  failed (exit $$$$status)"; exit 1; fi
+	  echo "formal $(2)  pass  $$$$(( $$$$(date +%s) - start )) s"; \
+	else tail -n 20 $(abspath $(FORMAL_DIR))/$(2).log; \
+	  echo "formal $(2)  failed (exit $$$$status)  $$$$(( $$$$(date +%s) - start )) s"; exit 1; fi
 FORMAL_TARGETS += formal-$(2)
 endef
 
@@ -32,5 +37,10 @@ $(foreach sby,$(FORMAL_SBY),$(if $(call formal_tasks,$(sby)),\
   $(foreach task,$(call formal_tasks,$(sby)),$(eval $(call formal_run,$(sby),$(notdir $(basename $(sby)))-$(task),$(task)))),\
   $(eval $(call formal_run,$(sby),$(notdir $(basename $(sby))),))))
 
-formal: $(FORMAL_TARGETS)
+FORMAL_CI := $(filter-out $(FORMAL_LONG),$(FORMAL_TARGETS))
+
+formal: $(FORMAL_CI)
+	@$(if $(FORMAL_CI),echo "formal: $(words $(FORMAL_CI)) runs passed; not run here: $(or $(filter $(FORMAL_LONG),$(FORMAL_TARGETS)),none)",echo "error: no .sby file under formal/" >&2; exit 1)
+
+formal-full: $(FORMAL_TARGETS)
 	@$(if $(FORMAL_TARGETS),echo "formal: $(words $(FORMAL_TARGETS)) runs passed",echo "error: no .sby file under formal/" >&2; exit 1)

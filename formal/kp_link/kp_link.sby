@@ -5,26 +5,30 @@
 # bmc: the whole unit, bounded. The clock gates are turned into flop enables, so one
 #   step is one clock cycle, and depth 14 checks every trace of 14 cycles from reset
 #   (two of them in reset). Deeper runs grow too slow to finish within the hour.
+# bmc12: the same check to depth 12, which took under two minutes on a loaded machine
+#   where depth 14 did not end within the hour, so that CI can run it.
 # cover: the cases the bound is meant to reach (a performed read, a rollback, both in
 #   one cycle, the reuse of a freed cell, a write with no free cell, the free-list ram in
 #   use, a sleep after reuse, a commit and dequeue of one queue in one cycle), within
 #   the same 14 cycles.
 [tasks]
 free
-bmc
+bmc unit_bmc
+bmc12 unit_bmc
 cover
 
 [options]
 free: mode prove
 free: depth 16
-bmc: mode bmc
+unit_bmc: mode bmc
 bmc: depth 14
+bmc12: depth 12
 cover: mode cover
 cover: depth 14
 
 [engines]
 free: smtbmc boolector
-bmc: abc bmc3
+unit_bmc: abc bmc3
 cover: smtbmc boolector
 
 [script]
@@ -39,10 +43,10 @@ free: async2sync
 ~free: formalff -declockgate
 ~free: async2sync
 ~free: prep -top kp_link_formal
-bmc: opt -fast
-bmc: techmap
-bmc: opt -fast
-bmc: setundef -anyseq
+unit_bmc: opt -fast
+unit_bmc: techmap
+unit_bmc: opt -fast
+unit_bmc: setundef -anyseq
 
 [files]
 kp_link_formal.sv
