@@ -57,8 +57,8 @@ include tools/synth.mk
 .PHONY: lint elab test check-tools clean FORCE
 FORCE:
 
-check-tools: lint-tools elab-tools sim-tools
+check-tools: lint-tools elab-tools sim-tools formal-tools mutant-tools
 	@echo "every tool is on PATH"
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/cocotb.env $(addprefix $(BUILD)/,$(ALL_TESTS))
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/formal $(BUILD)/mutants $(BUILD)/cocotb.env $(addprefix $(BUILD)/,$(ALL_TESTS))
