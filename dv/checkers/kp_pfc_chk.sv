@@ -43,6 +43,9 @@ module kp_pfc_chk #(
     logic [       7:0] xoff;
     logic [       7:0] drop;
     logic [      19:0] refresh_bound_q;
+    logic              granted_q;
+    logic [      19:0] refresh_now;
+    logic [      19:0] refresh_bound;
     logic [      20:0] wait_q;
     logic [       2:0] beat_q;
 
@@ -140,10 +143,12 @@ module kp_pfc_chk #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         refresh_bound_q <= '1;
+        granted_q <= 1'b0;
         wait_q <= '0;
       end else begin
         if (req && gnt) begin
-          refresh_bound_q <= (cs_refresh[p*20+:20] > 20'd2) ? cs_refresh[p*20+:20] : 20'd2;
+          refresh_bound_q <= refresh_now;
+          granted_q <= 1'b1;
         end
         if ((xoff == '0) || req) begin
           wait_q <= '0;
@@ -153,8 +158,12 @@ module kp_pfc_chk #(
       end
     end
 
+    // before the first grant no refresh period runs, so the present REFRESH bounds the wait
+    assign refresh_now = (cs_refresh[p*20+:20] > 20'd2) ? cs_refresh[p*20+:20] : 20'd2;
+    assign refresh_bound = granted_q ? refresh_bound_q : refresh_now;
+
     a_refresh_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) wait_q < {1'b0, refresh_bound_q});
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q < {1'b0, refresh_bound});
   end
 
 endmodule
