@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Planted faults (mutants) in copies of the RTL, and the verdict of the tests on them.
-
-draw     add rows to the table, drawn with shuf from the RTL lines under rtl/
-prepare  copy the tree for one row and plant its fault in the copy
-judge    read the test results of one row's copy
-report   collect the verdicts against the table's result column
-"""
+"""Planted faults (mutants) in copies of the RTL, and the verdict of the tests on them."""
 
 import argparse
 import csv
@@ -602,18 +596,20 @@ def report(arguments):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
-    command = commands.add_parser("draw")
+    command = commands.add_parser("draw", help="add rows drawn with shuf from the RTL lines under rtl/")
     command.add_argument("--count", type=int, default=30)
     command.add_argument("--seed", default="karpathos")
-    commands.add_parser("ids")
+    commands.add_parser("ids", help="print each row as id:test")
+    helps = {"prepare": "copy the tree for one row and plant its fault in the copy",
+             "judge": "give the verdict of one row from its copy's test results"}
     for name in ("prepare", "judge"):
-        command = commands.add_parser(name)
+        command = commands.add_parser(name, help=helps[name])
         command.add_argument("id")
         command.add_argument("folder")
     command.add_argument("--jobs", type=int, default=1)
-    command = commands.add_parser("report")
+    command = commands.add_parser("report", help="check every verdict against the result column")
     command.add_argument("folder")
     arguments = parser.parse_args()
 
