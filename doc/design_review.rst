@@ -8,9 +8,6 @@ faults that they could show. A second review of the plan, also from the
 requirements and the plan only, added the cases marked R2. Every fault below
 was fixed in the plan before or during design. The last column names the test
 or run that covers the case. A row whose test does not exist yet says so.
-The lossless top-level tests named below fail only at their closing read of
-``DROP_OVERRUN``, which the block answers with SLVERR, and are listed as known
-issues for that reason.
 
 .. list-table::
    :header-rows: 1
