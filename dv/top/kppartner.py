@@ -184,6 +184,7 @@ class PartnerEnv(DrivenEnv):
                          for port in range(num_ports)]
         for port, partner in enumerate(self.partners):
             self.driver.set_source(port, partner.source)
+            self.driver.gap[port] = self._pacing(port)
         self.driver.beat_listeners.append(self._beat)
         # the local MAC may be sending a maximum frame when the request comes, which the headroom rule covers
         self.grant_delay_max = int(MAX_FRAME_WIRE / self.wire_rate)
@@ -196,6 +197,9 @@ class PartnerEnv(DrivenEnv):
         self.exits_at_low_exit = {}
         self.latencies = {"low": [], "high": []}
         self.last_xoff_grant = [None] * num_ports
+        self.port_out = [True] * num_ports
+        self.unadmitted = deque()
+        self.port_entry = [0] * num_ports
         self.refresh_gaps = [[] for _ in range(num_ports)]
         self.reported = set()
         self.irq_allowed = False
@@ -206,6 +210,27 @@ class PartnerEnv(DrivenEnv):
         self.watchdog_cycles = 0
         self.cycles_per_us = 333
         self.storms = []
+
+    def _pacing(self, port):
+        """Gap after each frame that takes back the driver's rounding up to whole cycles.
+
+        The driver spaces frames by their wire time rounded up, which leaves minimum frames well below line
+        rate, so the rounding is summed and a cycle is taken back whenever it reaches one.
+        """
+        stream = self.driver.ports[port]
+        owed = [0.0]
+
+        def gap():
+            record = stream.frame
+            wire = (len(record.wire) + 20) / self.wire_rate
+            used = max(-(-int((len(record.wire) + 20) * 1000) // int(self.wire_rate * 1000)),
+                       self.driver.beats(record))
+            owed[0] += used - wire
+            if owed[0] >= 1:
+                owed[0] -= 1
+                return -1
+            return 0
+        return gap
 
     def _grant_delay(self, port):
         if self.rng.random() < 0.9:
@@ -261,6 +286,12 @@ class PartnerEnv(DrivenEnv):
         self.model.cycle = self.cycle
         before = [dict(stats) for stats in self.model.drop_stats]
         super()._model_receive(record)
+
+        # the model charges at the first beat, the block when it admits, by the header beat and its pipeline
+        outcome = record.outcome
+        if outcome.admitted and outcome.meta is not None:
+            deadline = self.cycle + self.header_beat(record) + XOFF_LIMIT
+            self.unadmitted.append((deadline, 8 * record.port + outcome.meta.aprio, outcome.meta.cells))
         for qid, stats in enumerate(self.model.drop_stats):
             port, prio = divmod(qid, 8)
             for reason in ("POOL", "CAP"):
@@ -312,6 +343,19 @@ class PartnerEnv(DrivenEnv):
                 return
         self.open_crossings.append(crossing)
 
+    def known_xoff(self, port, prio):
+        """In XOFF by the low bound even without the charges that the block may not have admitted yet."""
+        qid = 8 * port + prio
+        queue = self.model.queues[qid]
+        if not queue.xoff:
+            return False
+        pending = sum(cells for _, pending_qid, cells in self.unadmitted if pending_qid == qid)
+        if not pending:
+            return True
+        floor = self.model.queue_cfg(port, prio, regs.Q_FLOOR)
+        xon = self.model.queue_cfg(port, prio, regs.Q_XON)
+        return queue.hdrm_used > pending or queue.occupancy - pending >= floor + xon
+
     def header_beat(self, record):
         return min(127 // self.driver.beat_bytes, self.driver.beats(record) - 1)
 
@@ -322,6 +366,8 @@ class PartnerEnv(DrivenEnv):
             await RisingEdge(dut.clk)
             cycle = self.cycle
             self.model.cycle = cycle
+            while self.unadmitted and self.unadmitted[0][0] < cycle:
+                self.unadmitted.popleft()
             for partner in self.partners:
                 partner.tick(cycle)
             if self.in_reset:
@@ -343,6 +389,11 @@ class PartnerEnv(DrivenEnv):
         if mac.state == "idle":
             if req & bit:
                 mac.rise = cycle
+                self.log.info("port %d PFC request at cycle %d: %s", mac.port, cycle, "; ".join(
+                    f"priority {prio} low {self.model.queues[8 * mac.port + prio].occupancy}/"
+                    f"{self.model.queues[8 * mac.port + prio].hdrm_used} high "
+                    f"{self.model.high[8 * mac.port + prio].occupancy}/{self.model.high[8 * mac.port + prio].hdrm_used}"
+                    for prio in self.lossless))
                 mac.wait = self.grant_delay(mac.port)
                 mac.state = "wait"
             else:
@@ -375,7 +426,7 @@ class PartnerEnv(DrivenEnv):
     def _snapshot(self, port):
         state = {}
         for prio in range(8):
-            state[prio] = (self.model.known_xoff(port, prio), self.model.known_xon(port, prio),
+            state[prio] = (self.known_xoff(port, prio), self.model.known_xon(port, prio),
                            self.cycle - self.model.last_change(port, prio),
                            self.model.high[8 * port + prio].entries, self.model.queues[8 * port + prio].drop_mode)
         return state
@@ -446,7 +497,11 @@ class PartnerEnv(DrivenEnv):
                 known_xoff = False
                 known_xon = True
             if known_xoff and settled and not time:
-                self.error(f"{label}: the queue is in XOFF by the model's low bound, the frame has time {time}")
+                low = self.model.queues[8 * port + prio]
+                high = self.model.high[8 * port + prio]
+                self.error(f"{label}: the queue is in XOFF by the model's low bound, the frame has time {time} "
+                           f"(low bound {low.occupancy} cells with {low.hdrm_used} in headroom, high bound "
+                           f"{high.occupancy} with {high.hdrm_used})")
             if known_xon and settled and time:
                 self.error(f"{label}: the queue is out of XOFF by the model's high bound, the frame has XOFF")
             was_xoff = previous is not None and previous["times"][prio] != 0
@@ -538,7 +593,7 @@ class PartnerEnv(DrivenEnv):
         for port, partner in enumerate(self.partners):
             port_xoff = False
             for prio in self.lossless:
-                if not self.model.known_xoff(port, prio):
+                if not self.known_xoff(port, prio):
                     continue
                 port_xoff = True
                 since = cycle - self.model.queues[8 * port + prio].since
@@ -546,8 +601,15 @@ class PartnerEnv(DrivenEnv):
                     self._once(("unpaused", port, prio, self.model.queues[8 * port + prio].since),
                                f"port {port} priority {prio} is in XOFF by the model's low bound since cycle "
                                f"{cycle - since}, and the partner's pause timer is not running at cycle {cycle}")
-            last = self.last_xoff_grant[port]
-            if port_xoff and last is not None and cycle - last > self.refresh_limit():
+            # the refresh period runs from the last XOFF frame, or from the entry of a port that was all out
+            if not port_xoff:
+                self.port_out[port] = True
+                continue
+            if self.port_out[port]:
+                self.port_out[port] = False
+                self.port_entry[port] = cycle
+            last = max(self.last_xoff_grant[port] or 0, self.port_entry[port] + XOFF_LIMIT)
+            if cycle - last > self.refresh_limit():
                 self._once(("refresh", port, last), f"port {port} has a priority in XOFF and no XOFF frame "
                                                     f"granted since cycle {last} (cycle {cycle})")
 
@@ -565,7 +627,7 @@ class PartnerEnv(DrivenEnv):
         if prio not in self.lossless or not self.checks_on:
             return
         queue = self.model.queues[8 * port + prio]
-        if queue.xoff and cycle - queue.since > self.pause_settle(port):
+        if self.known_xoff(port, prio) and cycle - queue.since > self.pause_settle(port):
             self.error(f"invariant: port {port} priority {prio} pause lapsed by {cause} at cycle {cycle} while "
                        f"the queue is in XOFF by the model's low bound (occupancy {queue.occupancy}, headroom "
                        f"{queue.hdrm_used})")

@@ -1,9 +1,9 @@
 import random
 
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
-from kpenv import regs
-from kppartner import QP_FOUR, QP_PLAIN, SETTLE, Traffic, finish_lossless
+from kpenv import regs, watchdog
+from kppartner import QP_FOUR, QP_PLAIN, SETTLE, PartnerEnv, Traffic, finish_lossless
 
 FRAME = 1000
 FRAME_CELLS = -(-(FRAME + 4) // 64)
@@ -109,7 +109,6 @@ async def crossing_at_refresh(dut, make_env, setup, max_frame, floor, xoff, refr
         await env.drain_driven(quiet_cycles=20000)
         await finish_lossless(env, paused=False)
 
-    from kpenv import watchdog
     await watchdog(body(), 150000 if env.num_ports == 1 else 400000)
 
 
@@ -183,7 +182,6 @@ async def storm_watchdog(dut, make_env, setup, max_frame, floor, xoff, watchdog_
             env.error("the partner never paused priority 3")
         await finish_lossless(env, paused=False, ports=(port,), allowed=("DROPMODE",))
 
-    from kpenv import watchdog
     await watchdog(body(), 120000 if env.num_ports == 1 else 300000)
 
 
@@ -255,5 +253,35 @@ async def rejected_lossy(dut, make_env, setup, max_frame, floor, response, port=
         await env.drain_driven(quiet_cycles=20000)
         await finish_lossless(env, ports=(port,), allowed=("POOL", "CAP"))
 
-    from kpenv import watchdog
     await watchdog(body(), 200000)
+
+
+async def headroom_minimum_frames(dut, build, cable, refresh, pause_quanta, setup, max_frame=128, port=0):
+    """One lossless priority of minimum frames at line rate, the worst packing, into headroom set by the rule."""
+    env = PartnerEnv(dut, 508, build, (3,), 0, cable, pause_quanta, refresh)
+    rng = random.Random(508)
+    env.grant_delay_max = int(-(-(max_frame + 20) // env.wire_rate))
+    env.grant_delay = lambda _: rng.randint(0, env.grant_delay_max)
+    headroom = PartnerEnv.headroom(1, max_frame, 0, cable, env.wire_rate)
+    traffic = Traffic(rng, max_frame)
+    qid = 8 * port + 3
+
+    async def body():
+        # nothing is read from priority 3, and every cell above XOFF goes to headroom
+        await setup(env, headroom, max_frame=max_frame, floors={3: 0}, xoff=64, xon=32, quanta={3: 0})
+        for _ in range(400):
+            env.partners[port].add(3, traffic.roce(QP_PLAIN, 3, length=62))
+        await wait_until(env, lambda: env.partners[port].paused(3), 20000)
+        await ClockCycles(dut.clk, 3000)
+        queue = env.model.queues[qid]
+        charged = await env.read(regs.CHARGED)
+        dropped = await env.read64(regs.drop_stat(qid, "POOL"))
+        env.log.info("headroom %d cells by the rule for a %d-byte maximum frame, %d used, occupancy %d; CHARGED %d "
+                     "against %d in the model; %d frames dropped by the block, %d by the model", headroom, max_frame,
+                     env.model.hdrm_port_used[port], queue.occupancy, charged, env.model.charged_total, dropped,
+                     env.model.drop_stats[qid]["POOL"])
+        await env.write(regs.DRR_QUANTUM + 4 * 3, 2048)
+        await env.drain_driven(quiet_cycles=20000)
+        await finish_lossless(env, ports=(port,))
+
+    await watchdog(body(), 60000)

@@ -46,14 +46,15 @@ async def setup(env, headroom, **extra):
     await bring_up(env, ports=(0,), **config)
 
 
-async def zero_loss_case(dut, seed, response, minimum, traffic_cycles, bound, busy=0.6):
+async def zero_loss_case(dut, seed, response, minimum, traffic_cycles, bound, busy=0.6, run=(300, 3000),
+                         stall=(1500, 3000)):
     env, headroom = make_env(dut, seed, response)
     rng = random.Random(seed)
     traffic = Traffic(rng, MAX_FRAME)
 
     async def body():
         await setup(env, headroom)
-        stalls = mixed_stalls(rng, busy, (300, 3000), (1500, 3000 + response))
+        stalls = mixed_stalls(rng, busy, run, stall)
         await zero_loss(env, traffic, (0,), minimum, traffic_cycles, stalls)
         await finish_lossless(env, minimum)
 
