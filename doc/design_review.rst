@@ -174,7 +174,10 @@ or run that covers the case. A row whose test does not exist yet says so.
        (``lossless_partner_zero_loss``), with a partner response of 0
        cycles, and ``top_pfc_partner_long`` and ``top_pfc_partner_kp4_long``,
        with the longest response whose headroom fits the buffer. Headroom is
-       set by the rule in all four.
+       set by the rule in all four. Top-level test ``top_pfc_corners``
+       (``headroom_minimum_frames_kp1``) is a known issue: with minimum
+       frames and a 128-byte ``MAX_FRAME`` the rule leaves out the bytes that
+       arrive while the XOFF request is formed, and lossless frames drop.
    * - R2-5
      - After a Q-Channel stop, a register access or a credit return cannot
        restart the clock, because ``qactive`` followed only MAC ``tvalid``.
