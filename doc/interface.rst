@@ -434,19 +434,26 @@ A rollback whose generation or tag no longer matches is ignored and counted in
 ``UNCH_GEN_MISMATCH``. A rollback larger than the occupancy clamps at zero
 without a counter.
 
-The QP pipeline takes one operation a cycle. Header events go first, but while
-an operation of another kind waits, one cycle in every 16 is reserved for it.
-The reserved cycles go round robin over the kinds that wait: rollbacks, credit
-returns, register commands and the ageing sweep. Every waiting kind is
+The QP pipeline takes one operation a cycle. Header events go first, except in
+reserved cycles. One cycle in every 16 can be reserved, and these cycles belong
+in turn to rollbacks, credit returns, register commands and the ageing sweep. A
+reserved cycle serves its owner when the owner waits, and otherwise a waiting
+rollback, credit return or register command, in that order. When none of them
+waits, the cycle is not reserved and header events may use it. The sweep waits
+for every one of its own cycles and uses no other. Every waiting kind is
 therefore served at least once in every 64 cycles, whatever the header events,
 and while ``cr_tvalid`` is held high a credit return is accepted at least once
 in every 64 cycles (outside reset, the QP memory clear and a Q-Channel stop).
+In a cycle that is not reserved and has no header event, a waiting rollback
+goes first, then a credit return, then a register command.
 
 A header event that arrives in a reserved cycle, or behind one, waits in a
 four-entry queue in front of the pipeline. At line rate the queue never fills.
-A header event that finds it full is dropped before its QP lookup and counted
-in ``DROP_OVERRUN``, and its frame is rolled back like any dropped frame. Such
-a drop is not counted in ``ADMIT`` or in a drop counter of a queue.
+A header event that arrives while four events wait and none of them enters the
+pipeline is dropped before its QP lookup and counted in ``DROP_OVERRUN``, and
+its frame is rolled back like any dropped frame. Its drop decision keeps its
+place among the decisions of its port. Such a drop is not counted in ``ADMIT``
+or in a drop counter of a queue.
 
 Operations on the QP entries take effect in the order in which they enter the
 pipeline. When they arrive in the same cycle that order is header events,
@@ -816,6 +823,8 @@ a counter event and a read of that counter     the read returns the value before
                                                the event; none is lost
 a credit return and a header event of one QP   header event first, except in a reserved
                                                cycle of the QP pipeline
+a header event and a full header queue         event dropped before its lookup, counted,
+                                               frame rolled back
 a CNP request and a full FIFO                  request dropped, counted, entry unchanged
 =============================================  =============================================
 

@@ -1,50 +1,82 @@
-module kp_admission_chk (
+module kp_admission_chk #(
+    parameter int DEC_W = 88
+) (
     input logic clk,
     input logic rst_n,
     input logic pa_he_valid,
+    input logic qc_overrun,
     input logic ad_dec_valid,
+    input logic [DEC_W-1:0] ad_dec_data,
+    input logic dq_push,
+    input logic dq_ready,
+    input logic mk_ready,
+    input logic mk_drop,
     input logic ad_enq_valid,
     input logic ad_drop_valid
 );
 
-  localparam int DEC_LATENCY = 4;
+  localparam int ADMIT_BIT = 2;
 
-  // one decision per header event, in order, a fixed time later
+  // one decision per header event, in order
   int events;
   int decisions;
+  int overruns;
+  int drops_sent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events <= 0;
       decisions <= 0;
+      overruns <= 0;
+      drops_sent <= 0;
     end else begin
       events <= events + int'(pa_he_valid);
       decisions <= decisions + int'(ad_dec_valid);
+      overruns <= overruns + int'(qc_overrun);
+      drops_sent <= drops_sent + int'(ad_dec_valid && mk_drop);
     end
   end
 
-  a_decision_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) pa_he_valid |-> ##DEC_LATENCY ad_dec_valid);
-
-  a_decision_has_event :
-  assert property (@(posedge clk) disable iff (!rst_n) ad_dec_valid |-> $past(
-      pa_he_valid, DEC_LATENCY
-  ));
-
+  // four queued events, five pipeline stages and the decision queue
   a_decision_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (decisions <= events) && (events - decisions <= DEC_LATENCY));
+      (decisions <= events) && (events - decisions <= 16));
+
+  a_drops_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) drops_sent <= overruns);
+
+  a_overrun_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ad_dec_valid && mk_drop |-> !ad_dec_data[ADMIT_BIT]);
+
+  // the queues never overflow
+  a_mark_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pa_he_valid |-> mk_ready);
+
+  a_decision_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> dq_ready);
+
+  a_overrun_needs_event :
+  assert property (@(posedge clk) disable iff (!rst_n) qc_overrun |-> pa_he_valid);
 
   a_enqueue_or_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(ad_enq_valid && ad_drop_valid));
 
 endmodule
 
-bind kp_admission kp_admission_chk u_chk (
+bind kp_admission kp_admission_chk #(
+    .DEC_W(KP_DEC_W)
+) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .pa_he_valid  (pa_he_valid),
+    .qc_overrun   (qc_overrun),
     .ad_dec_valid (ad_dec_valid),
+    .ad_dec_data  (ad_dec_data),
+    .dq_push      (dq_push),
+    .dq_ready     (dq_ready),
+    .mk_ready     (mk_ready),
+    .mk_drop      (mk_drop),
     .ad_enq_valid (ad_enq_valid),
     .ad_drop_valid(ad_drop_valid)
 );

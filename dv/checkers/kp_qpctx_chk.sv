@@ -26,7 +26,10 @@ module kp_qpctx_chk #(
     input logic               qc_grant_cr,
     input logic               qc_grant_reg,
     input logic               qc_grant_sweep,
-    input logic [        3:0] qc_sweep_timer,
+    input logic               qc_overrun,
+    input logic               qc_reserved,
+    input logic               qc_hdr_wait,
+    input logic [        2:0] qc_hq_count,
     input logic               qc_valid_s2,
     input logic [        2:0] qc_op_s2,
     input logic [  IDX_W-1:0] qc_idx_s2,
@@ -113,13 +116,59 @@ module kp_qpctx_chk #(
       {qc_grant_hdr, qc_grant_unch, qc_grant_cr, qc_grant_reg, qc_grant_sweep}
   ));
 
-  a_header_always_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) pa_he_valid |-> qc_grant_hdr);
-
-  // a due sweep takes the first slot without a header event
-  a_sweep_due :
+  // a waiting header event takes every slot that is not reserved
+  a_header_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qc_init_done && (qc_sweep_timer == 4'd15) && !pa_he_valid |-> qc_grant_sweep);
+      qc_init_done && qc_hdr_wait && !qc_reserved |-> qc_grant_hdr);
+
+  a_reserved_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qc_reserved |-> qc_grant_unch || qc_grant_cr || qc_grant_reg || qc_grant_sweep);
+
+  // reserved slots never follow each other
+  a_reserved_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) qc_reserved |=> !qc_reserved);
+
+  // the header queue holds four events, and only a full one drops
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) qc_hq_count <= 3'd4);
+
+  a_overrun_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qc_overrun |-> pa_he_valid && (qc_hq_count == 3'd4) && !qc_grant_hdr);
+
+  // every kind that waits is served within 64 cycles, and the sweep takes
+  // exactly one entry every 64 cycles
+  int unch_wait;
+  int cr_wait;
+  int reg_wait;
+  int sweep_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unch_wait <= 0;
+      cr_wait <= 0;
+      reg_wait <= 0;
+      sweep_gap <= 0;
+    end else if (qc_init_done) begin
+      unch_wait <= (lk_unch_valid && !qc_unch_ready) ? unch_wait + 1 : 0;
+      cr_wait <= (sc_cr_valid && !qc_cr_ready) ? cr_wait + 1 : 0;
+      reg_wait <= (cs_qp_req_valid && !qc_reg_ready) ? reg_wait + 1 : 0;
+      sweep_gap <= qc_grant_sweep ? 0 : sweep_gap + 1;
+    end
+  end
+
+  a_unch_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) unch_wait < 64);
+
+  a_cr_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_wait < 64);
+
+  a_reg_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_wait < 64);
+
+  a_sweep_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_gap < 64);
 
 endmodule
 
@@ -151,7 +200,10 @@ bind kp_qpctx kp_qpctx_chk #(
     .qc_grant_cr    (qc_grant_cr),
     .qc_grant_reg   (qc_grant_reg),
     .qc_grant_sweep (qc_grant_sweep),
-    .qc_sweep_timer (qc_sweep_timer),
+    .qc_overrun     (qc_overrun),
+    .qc_reserved    (qc_reserved),
+    .qc_hdr_wait    (qc_hdr_wait),
+    .qc_hq_count    (qc_hq_count),
     .qc_valid_s2    (qc_valid_s2),
     .qc_op_s2       (qc_op_s2),
     .qc_idx_s2      (qc_idx_s2),

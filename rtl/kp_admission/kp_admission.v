@@ -67,6 +67,9 @@ module kp_admission (
   // verilator lint_on UNUSEDPARAM
 
   localparam NQ = NUM_PORTS * KP_PRIOS;
+  localparam MARK_W = 1 + KP_PORT_W;
+  localparam MARK_DEPTH = 16;
+  localparam DQ_DEPTH = 4;
 
   input wire clk;
   input wire rst_n;
@@ -107,8 +110,8 @@ module kp_admission (
   input wire [KP_SLOPE_W-1:0] cs_qp_ecn_slope;
   input wire [KP_CNP_TIME_W-1:0] cs_cnp_interval;
   input wire [KP_TIME_W-1:0] cs_now_us;
-  output wire ad_dec_valid;
-  output wire [KP_DEC_W-1:0] ad_dec_data;
+  output reg ad_dec_valid;
+  output reg [KP_DEC_W-1:0] ad_dec_data;
   output wire [NQ*KP_CNT_W-1:0] ad_pp_occ;
   output wire [NQ-1:0] ad_pp_hdrm_nz;
   output wire ad_enq_valid;
@@ -147,12 +150,16 @@ module kp_admission (
   wire [KP_CNT_W-1:0] ad_qdepth_s2;
   wire ec_cnp_set_s3;
   wire ec_busy;
+  wire ec_dec_valid;
+  wire [KP_DEC_W-1:0] ec_dec_data;
+  wire qc_overrun;
 
   kp_qpctx u_qpctx (
       .clk(clk),
       .rst_n(rst_n),
       .pa_he_valid(pa_he_valid),
       .pa_he_data(pa_he_data),
+      .qc_overrun(qc_overrun),
       .lk_unch_valid(lk_unch_valid),
       .lk_unch_data(lk_unch_data),
       .qc_unch_ready(qc_unch_ready),
@@ -252,8 +259,8 @@ module kp_admission (
       .qc_qprio_s3(qc_qprio_s3),
       .qc_cnp_ok_s3(qc_cnp_ok_s3),
       .ec_cnp_set_s3(ec_cnp_set_s3),
-      .ad_dec_valid(ad_dec_valid),
-      .ad_dec_data(ad_dec_data),
+      .ad_dec_valid(ec_dec_valid),
+      .ad_dec_data(ec_dec_data),
       .cnp_tdata(cnp_tdata),
       .cnp_tvalid(cnp_tvalid),
       .cnp_tready(cnp_tready),
@@ -261,6 +268,77 @@ module kp_admission (
       .ec_busy(ec_busy)
   );
 
-  assign ad_busy = qc_busy || ec_busy;
+  // decisions leave in arrival order; an overrun drop has no decision from
+  // the pipeline, so a drop is sent in its place and the decisions behind it
+  // wait in a short queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire mk_ready;
+  wire [$clog2(MARK_DEPTH):0] mk_count;
+  wire mk_full;
+  wire mk_empty;
+  wire dq_ready;
+  wire [$clog2(DQ_DEPTH):0] dq_count;
+  wire dq_full;
+  wire dq_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire mk_valid;
+  wire [MARK_W-1:0] mk_data;
+  wire dq_valid;
+  wire [KP_DEC_W-1:0] dq_data;
+  wire [KP_PORT_W-1:0] ad_he_port = pa_he_data[KP_HE_PORT_LSB+:KP_PORT_W];
+
+  wire mk_drop = mk_valid && mk_data[KP_PORT_W];
+  wire mk_take = mk_valid && !mk_drop;
+  wire dq_pop = mk_take && dq_valid;
+  wire ec_direct = mk_take && !dq_valid && ec_dec_valid;
+  wire dq_push = ec_dec_valid && !ec_direct;
+  wire mk_pop = mk_drop || dq_pop || ec_direct;
+
+  kp_fifo #(
+      .WIDTH(MARK_W),
+      .DEPTH(MARK_DEPTH)
+  ) u_marks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(pa_he_valid),
+      .wr_ready(mk_ready),
+      .wr_data({qc_overrun, ad_he_port}),
+      .rd_valid(mk_valid),
+      .rd_ready(mk_pop),
+      .rd_data(mk_data),
+      .count(mk_count),
+      .full(mk_full),
+      .empty(mk_empty)
+  );
+
+  kp_fifo #(
+      .WIDTH(KP_DEC_W),
+      .DEPTH(DQ_DEPTH)
+  ) u_decisions (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(dq_push),
+      .wr_ready(dq_ready),
+      .wr_data(ec_dec_data),
+      .rd_valid(dq_valid),
+      .rd_ready(dq_pop),
+      .rd_data(dq_data),
+      .count(dq_count),
+      .full(dq_full),
+      .empty(dq_empty)
+  );
+
+  always @(*) begin
+    ad_dec_valid = mk_pop;
+    ad_dec_data  = ec_dec_data;
+    if (mk_drop) begin
+      ad_dec_data = {KP_DEC_W{1'b0}};
+      ad_dec_data[KP_DEC_PORT_LSB+:KP_PORT_W] = mk_data[KP_PORT_W-1:0];
+    end else if (dq_valid) begin
+      ad_dec_data = dq_data;
+    end
+  end
+
+  assign ad_busy = qc_busy || ec_busy || mk_valid;
 
 endmodule

@@ -3,6 +3,7 @@ module kp_qpctx (
     rst_n,
     pa_he_valid,
     pa_he_data,
+    qc_overrun,
     lk_unch_valid,
     lk_unch_data,
     qc_unch_ready,
@@ -55,15 +56,24 @@ module kp_qpctx (
   localparam ARG_W = KP_QP_ENTRY_W;
   localparam CNP_W = 1 + KP_CNP_TIME_W;
   localparam STATIC_W = KP_QE_OCC_LSB;
-  localparam SWEEP_TIMER_W = 4;
-  localparam [SWEEP_TIMER_W-1:0] SWEEP_SOON = 4'd7;
-  localparam [SWEEP_TIMER_W-1:0] SWEEP_DUE = 4'd15;
+  localparam PHASE_W = 4;
+  localparam [PHASE_W-1:0] PHASE_SLOT = 4'd15;
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_UNCH = 2'd0;
+  localparam [KIND_W-1:0] KIND_CREDIT = 2'd1;
+  localparam [KIND_W-1:0] KIND_REG = 2'd2;
+  localparam [KIND_W-1:0] KIND_SWEEP = 2'd3;
+  localparam HQ_DEPTH = 4;
+  localparam HQ_PTR_W = 2;
+  localparam HQ_CNT_W = 3;
+  localparam [HQ_CNT_W-1:0] HQ_FULL = 3'd4;
   localparam [KP_QE_OCC_W-1:0] OCC_MAX = {KP_QE_OCC_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
   input wire pa_he_valid;
   input wire [KP_HE_W-1:0] pa_he_data;
+  output wire qc_overrun;
   input wire lk_unch_valid;
   input wire [KP_UN_W-1:0] lk_unch_data;
   output wire qc_unch_ready;
@@ -122,37 +132,98 @@ module kp_qpctx (
 
   assign qc_init_done = qc_init_done_q;
 
-  // ageing sweep slot
-  reg [SWEEP_TIMER_W-1:0] qc_sweep_timer;
+  // reserved slots
+  // the last cycle of every 16 is reserved while a side operation waits; the
+  // slots belong in turn to rollbacks, credits, register commands and the
+  // sweep, and a slot whose owner does not wait goes to another waiting kind
+  reg [PHASE_W-1:0] qc_phase;
+  reg [KIND_W-1:0] qc_owner;
   reg [KP_QP_IDX_W-1:0] qc_sweep_idx;
-  wire qc_sweep_due = (qc_sweep_timer == SWEEP_DUE);
-  wire qc_sweep_soon = (qc_sweep_timer >= SWEEP_SOON);
-
-  // input arbiter
-  wire qc_open = qc_init_done_q;
-  wire qc_side_open = qc_open && !pa_he_valid && !qc_sweep_due;
-  wire qc_grant_hdr = qc_open && pa_he_valid;
-  wire qc_grant_unch = qc_side_open && lk_unch_valid;
-  wire qc_grant_cr = qc_side_open && !lk_unch_valid && sc_cr_valid;
-  wire qc_grant_reg = qc_side_open && !lk_unch_valid && !sc_cr_valid && cs_qp_req_valid;
-  wire qc_grant_sweep = qc_open && !pa_he_valid &&
-      (qc_sweep_due || (qc_sweep_soon && !lk_unch_valid && !sc_cr_valid && !cs_qp_req_valid));
-
-  assign qc_unch_ready = qc_side_open;
-  assign qc_cr_ready   = qc_side_open && !lk_unch_valid;
-  assign qc_reg_ready  = qc_side_open && !lk_unch_valid && !sc_cr_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qc_sweep_timer <= {SWEEP_TIMER_W{1'b0}};
-      qc_sweep_idx   <= {KP_QP_IDX_W{1'b0}};
-    end else if (qc_open) begin
-      if (qc_grant_sweep) begin
-        qc_sweep_timer <= {SWEEP_TIMER_W{1'b0}};
-        qc_sweep_idx   <= qc_sweep_idx + 1'b1;
-      end else if (!qc_sweep_due) begin
-        qc_sweep_timer <= qc_sweep_timer + 1'b1;
+      qc_phase <= {PHASE_W{1'b0}};
+      qc_owner <= KIND_UNCH;
+    end else begin
+      qc_phase <= qc_phase + 1'b1;
+      if (qc_phase == PHASE_SLOT) begin
+        qc_owner <= qc_owner + 1'b1;
       end
+    end
+  end
+
+  wire qc_open = qc_init_done_q;
+  wire qc_slot = qc_open && (qc_phase == PHASE_SLOT);
+  wire qc_side_wait = lk_unch_valid || sc_cr_valid || cs_qp_req_valid;
+  wire qc_owner_wait = (qc_owner == KIND_SWEEP) ||
+      ((qc_owner == KIND_UNCH) && lk_unch_valid) ||
+      ((qc_owner == KIND_CREDIT) && sc_cr_valid) ||
+      ((qc_owner == KIND_REG) && cs_qp_req_valid);
+  wire qc_reserved = qc_slot && (qc_owner_wait || qc_side_wait);
+
+  // header events wait here while the pipeline serves a reserved slot
+  reg [KP_HE_W-1:0] qc_hq_data[0:HQ_DEPTH-1];
+  reg [HQ_PTR_W-1:0] qc_hq_rd;
+  reg [HQ_PTR_W-1:0] qc_hq_wr;
+  reg [HQ_CNT_W-1:0] qc_hq_count;
+  wire qc_hq_empty = (qc_hq_count == {HQ_CNT_W{1'b0}});
+  wire qc_hq_full = (qc_hq_count == HQ_FULL);
+  wire qc_hdr_wait = !qc_hq_empty || pa_he_valid;
+  wire [KP_HE_W-1:0] qc_hdr_data = qc_hq_empty ? pa_he_data : qc_hq_data[qc_hq_rd];
+
+  // input arbiter
+  wire qc_grant_hdr = qc_open && !qc_reserved && qc_hdr_wait;
+  wire qc_side_open = qc_open && (qc_reserved || !qc_hdr_wait);
+  wire qc_pick_owner = qc_reserved && qc_owner_wait;
+  wire qc_grant_sweep = qc_pick_owner && (qc_owner == KIND_SWEEP);
+  wire qc_side_any = qc_side_open && !qc_pick_owner;
+  wire qc_grant_unch = (qc_side_any && lk_unch_valid) || (qc_pick_owner && (qc_owner == KIND_UNCH));
+  wire qc_grant_cr = (qc_side_any && !lk_unch_valid && sc_cr_valid) ||
+      (qc_pick_owner && (qc_owner == KIND_CREDIT));
+  wire qc_grant_reg = (qc_side_any && !lk_unch_valid && !sc_cr_valid && cs_qp_req_valid) ||
+      (qc_pick_owner && (qc_owner == KIND_REG));
+
+  assign qc_unch_ready = qc_grant_unch;
+  assign qc_cr_ready   = qc_grant_cr;
+  assign qc_reg_ready  = qc_grant_reg;
+
+  // an arriving event that is not taken at once is queued, or dropped when
+  // the queue is full and nothing leaves it
+  wire qc_hq_pop = qc_grant_hdr && !qc_hq_empty;
+  wire qc_hq_push_req = pa_he_valid && !(qc_grant_hdr && qc_hq_empty);
+  wire qc_hq_push = qc_hq_push_req && (!qc_hq_full || qc_hq_pop);
+
+  assign qc_overrun = qc_hq_push_req && qc_hq_full && !qc_hq_pop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qc_hq_rd <= {HQ_PTR_W{1'b0}};
+      qc_hq_wr <= {HQ_PTR_W{1'b0}};
+      qc_hq_count <= {HQ_CNT_W{1'b0}};
+    end else begin
+      if (qc_hq_pop) begin
+        qc_hq_rd <= qc_hq_rd + 1'b1;
+      end
+      if (qc_hq_push) begin
+        qc_hq_wr <= qc_hq_wr + 1'b1;
+      end
+      qc_hq_count <= qc_hq_count + {{(HQ_CNT_W - 1) {1'b0}}, qc_hq_push} -
+          {{(HQ_CNT_W - 1) {1'b0}}, qc_hq_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (qc_hq_push) begin
+      qc_hq_data[qc_hq_wr] <= pa_he_data;
+    end
+  end
+
+  // ageing sweep, one entry in each of its slots
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qc_sweep_idx <= {KP_QP_IDX_W{1'b0}};
+    end else if (qc_grant_sweep) begin
+      qc_sweep_idx <= qc_sweep_idx + 1'b1;
     end
   end
 
@@ -164,7 +235,7 @@ module kp_qpctx (
   always @(*) begin
     qc_valid_s0 = 1'b1;
     qc_op_s0 = OP_HDR;
-    qc_idx_s0 = pa_he_data[KP_HE_QPN_LSB+:KP_QP_IDX_W];
+    qc_idx_s0 = qc_hdr_data[KP_HE_QPN_LSB+:KP_QP_IDX_W];
     qc_arg_s0 = {ARG_W{1'b0}};
     if (qc_grant_hdr) begin
       qc_op_s0 = OP_HDR;
@@ -298,7 +369,7 @@ module kp_qpctx (
     qc_op_s1  <= qc_op_s0;
     qc_idx_s1 <= qc_idx_s0;
     qc_arg_s1 <= qc_arg_s0;
-    qc_he_s1  <= pa_he_data;
+    qc_he_s1  <= qc_hdr_data;
   end
 
   // stage 1: merge older operations into the entry read
@@ -498,6 +569,7 @@ module kp_qpctx (
       qc_valid_s3 <= qc_valid_s2;
       qc_gev <= qc_gev_s2;
       qc_gev[KP_GS_CR_UNDERFLOW-1] <= qc_valid_s2 && qc_ev_underflow_s2;
+      qc_gev[KP_AD_GEV_OVERRUN] <= qc_overrun;
     end
   end
 
@@ -598,6 +670,7 @@ module kp_qpctx (
   assign qc_gen_s3 = qc_entry_s3[KP_QE_GEN_LSB+:KP_QP_GEN_W];
   assign qc_qprio_s3 = qc_qprio_s3_q;
 
-  assign qc_busy = qc_init_active || qc_valid_s1 || qc_valid_s2 || qc_valid_s3 || qc_valid_s4;
+  assign qc_busy = qc_init_active || !qc_hq_empty || qc_valid_s1 || qc_valid_s2 || qc_valid_s3 ||
+      qc_valid_s4;
 
 endmodule

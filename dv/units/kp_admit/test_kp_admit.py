@@ -250,6 +250,7 @@ async def release_order(dut):
     if pools() != (2, 1, 0, 0, 1):
         raise CheckError(f'headroom then shared in one cycle: {pools()}')
     # a charge and two releases on one queue in the same cycle
+    await bench.clear_of_slots()
     start = bench.cycle
     bench.release_plan = lambda b: [q, q] if b.cycle == start + 1 else []
     expect(await verdict(bench, port=port, prio=prio, cells=3), True, None, 'charge with releases')
@@ -363,6 +364,7 @@ async def counted_release_meets_charge(dut):
         # the releases are driven one cycle ahead of the charge, because they
         # are registered on entry, so all three reach the counters together;
         # the rollback of the same QP enters the QP pipeline right behind
+        await bench.clear_of_slots()
         start = bench.cycle
         bench.release_plan = lambda b: [q, (q, 9)] if b.cycle == start + 1 else []
         bench.unch_queue.append(dict(qpn=qpn, gen=1, cells=4))

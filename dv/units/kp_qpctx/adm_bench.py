@@ -10,6 +10,9 @@ from adm_model import (CNT_MAX, DEC, HE, PRIOS, AdmissionModel, Config, Op, QE, 
 
 CLOCK_PERIOD_PS = 3000
 INIT_CYCLES = 4096
+HEADER_QUEUE = 4
+SERVICE_BOUND = 64
+SLOT_PERIOD = 16
 
 
 class CheckError(AssertionError):
@@ -43,6 +46,14 @@ class AdmissionBench:
         self.errors = []
         # inputs held by the drivers, read by the monitor
         self.he_queue = deque()
+        self.he_waiting = deque()
+        self.dec_slots = deque()
+        self.driven_he = None
+        self.side_wait = dict(unch=0, credit=0, reg=0)
+        self.last_sweep = None
+        self.last_reserved = None
+        self.overrun_prev = 0
+        self.sweeps = []
         self.unch_queue = deque()
         self.cr_queue = deque()
         self.reg_queue = deque()
@@ -61,7 +72,8 @@ class AdmissionBench:
         self.dut_events = []
         self.check_internal = False
         self.stats = dict(hdr=0, admit=0, mark=0, cnp=0, cnp_drop=0, underflow=0, unknown=0,
-                          gen_mismatch=0, unch_mismatch=0, hdrm=0, drops=[0, 0, 0, 0], reads=0)
+                          gen_mismatch=0, unch_mismatch=0, hdrm=0, drops=[0, 0, 0, 0], reads=0,
+                          overrun=0, reserved=0)
 
     # setup
     async def start(self, clock=True):
@@ -134,6 +146,15 @@ class AdmissionBench:
     def send_header(self, he):
         self.he_queue.append(he)
 
+    async def clear_of_slots(self):
+        """Wait until the next reserved slot is at least four cycles away.
+
+        Only stimulus timing depends on this, so that operations sent next
+        enter the pipeline when the test means them to meet.
+        """
+        while int(self.dut.u_qpctx.qc_phase.value) >= 11:
+            await self.run(1)
+
     def qp_write(self, idx, valid, tag, ovr_en=0, ovr_prio=0, limit=0):
         data = pack(QE, dict(valid=valid, tag=tag, ovr_en=ovr_en, ovr_prio=ovr_prio, limit=limit))
         self.reg_queue.append(dict(write=1, idx=idx, data=data))
@@ -157,23 +178,34 @@ class AdmissionBench:
         if self.errors:
             raise CheckError('\n'.join(self.errors[:20]))
 
-    async def drain(self, limit=64):
-        """Run until every queued operation has left the pipeline."""
+    def waiting(self):
+        return (self.he_queue or self.he_waiting or self.unch_queue or self.cr_queue or
+                self.reg_queue)
+
+    async def drain(self, limit=200):
+        """Run until every queued operation has left the pipeline and every decision is out."""
         for _ in range(limit):
-            if not (self.he_queue or self.unch_queue or self.cr_queue or self.reg_queue):
+            if not self.waiting():
                 break
             await self.run(1)
+        for _ in range(limit):
+            await self.run(1)
+            if not self.dec_slots:
+                break
         await self.run(8)
-        if self.he_queue or self.unch_queue or self.cr_queue or self.reg_queue:
-            raise CheckError('operations still waiting after the drain')
+        if self.waiting() or self.dec_slots:
+            raise CheckError('operations or decisions still waiting after the drain')
 
     def drive_cycle(self):
         dut = self.dut
+        # header events have no backpressure
         if self.he_queue:
-            he = self.he_queue[0]
+            he = self.he_queue.popleft()
+            self.driven_he = he
             dut.pa_he_valid.value = 1
             dut.pa_he_data.value = pack(HE, he)
         else:
+            self.driven_he = None
             dut.pa_he_valid.value = 0
         if self.unch_queue:
             u = self.unch_queue[0]
@@ -232,21 +264,69 @@ class AdmissionBench:
         model = self.model
         t = self.cycle
 
-        # grants of this cycle, in arbiter order
-        he_valid = int(dut.pa_he_valid.value)
+        # header events in arrival order: a new one waits behind the older
+        # ones, or is dropped when four already wait and none leaves
+        qpctx = dut.u_qpctx
+        hdr_go = int(qpctx.qc_grant_hdr.value)
+        sweep_go = int(qpctx.qc_grant_sweep.value)
+        overrun = int(qpctx.qc_overrun.value)
+        if self.driven_he is not None:
+            slot = dict(dec=None)
+            self.dec_slots.append(slot)
+            full = len(self.he_waiting) == HEADER_QUEUE
+            if overrun:
+                if not full or hdr_go:
+                    self.error('overrun drop with room in the header queue')
+                slot['dec'] = pack(DEC, dict(port=self.driven_he['port']))
+                self.stats['overrun'] += 1
+            else:
+                if full and not hdr_go:
+                    self.error('a header event entered a full queue')
+                self.he_waiting.append((self.driven_he, slot))
+        elif overrun:
+            self.error('overrun drop without a header event')
+
         unch_go = int(dut.lk_unch_valid.value) and int(dut.qc_unch_ready.value)
         cr_go = int(dut.sc_cr_valid.value) and int(dut.qc_cr_ready.value)
         reg_go = int(dut.cs_qp_req_valid.value) and int(dut.qc_reg_ready.value)
-        if he_valid and (int(dut.qc_unch_ready.value) or int(dut.qc_cr_ready.value) or
-                         int(dut.qc_reg_ready.value)):
-            self.error('a side ready is high with a header event')
-        if int(dut.qc_cr_ready.value) and int(dut.lk_unch_valid.value):
-            self.error('credit ready while a rollback waits')
-        if int(dut.qc_reg_ready.value) and (int(dut.lk_unch_valid.value) or int(dut.sc_cr_valid.value)):
-            self.error('register ready while a rollback or credit waits')
+        if hdr_go + unch_go + cr_go + reg_go + sweep_go > 1:
+            self.error('more than one operation enters the pipeline')
+        if self.he_waiting and not hdr_go:
+            # a waiting header event loses only a reserved slot
+            if not (unch_go or cr_go or reg_go or sweep_go):
+                self.error('a header event waits while the pipeline is idle')
+            if self.last_reserved is not None and t - self.last_reserved < SLOT_PERIOD:
+                self.error(f'reserved slots {t - self.last_reserved} cycles apart')
+            self.last_reserved = t
+            self.stats['reserved'] += 1
+        elif not int(qpctx.qc_reserved.value):
+            if cr_go and int(dut.lk_unch_valid.value):
+                self.error('credit taken in a free slot while a rollback waits')
+            if reg_go and (int(dut.lk_unch_valid.value) or int(dut.sc_cr_valid.value)):
+                self.error('register command taken in a free slot while a rollback or credit waits')
+        if hdr_go and not self.he_waiting:
+            self.error('header grant with no header event')
+
+        # service bounds of the side kinds and the sweep
+        for name, valid, go in (('unch', int(dut.lk_unch_valid.value), unch_go),
+                                ('credit', int(dut.sc_cr_valid.value), cr_go),
+                                ('reg', int(dut.cs_qp_req_valid.value), reg_go)):
+            self.side_wait[name] = self.side_wait[name] + 1 if valid and not go else 0
+            if self.side_wait[name] >= SERVICE_BOUND:
+                self.error(f'{name} waited {self.side_wait[name]} cycles')
+        if sweep_go:
+            if self.last_sweep is not None and t - self.last_sweep > SERVICE_BOUND:
+                self.error(f'sweep slots {t - self.last_sweep} cycles apart')
+            self.last_sweep = t
+            self.sweeps.append(t)
+        elif self.last_sweep is not None and t - self.last_sweep > SERVICE_BOUND:
+            self.error(f'no sweep for {t - self.last_sweep} cycles')
+
         op = None
-        if he_valid:
-            op = Op('hdr', dict(self.he_queue.popleft()))
+        if hdr_go and self.he_waiting:
+            he, slot = self.he_waiting.popleft()
+            op = Op('hdr', dict(he))
+            op.slot = slot
             self.stats['hdr'] += 1
         elif unch_go:
             op = Op('unch', dict(self.unch_queue.popleft()))
@@ -289,12 +369,13 @@ class AdmissionBench:
         model.fifo_count += int(push) - int(bool(pop))
 
         # predictions for the next cycle
+        self.overrun_now = overrun
         nxt = dict(pools=(list(model.fu), list(model.su), list(model.hu), list(model.hpu), model.st),
                    occ=list(model.occ), hdrm_nz=[int(h != 0) for h in model.hu], ct=model.ct,
-                   gev=[0] * 4, ev=[[0] * 6 for _ in range(self.ports)], dec=None, rsp=None,
+                   gev=[0] * 4 + [self.overrun_now], ev=[[0] * 6 for _ in range(self.ports)], dec=None, rsp=None,
                    enq=None, drop=None, lossless_int=0)
         if op2 is not None:
-            nxt['gev'] = list(op2.result['gev'])
+            nxt['gev'] = list(op2.result['gev']) + [self.overrun_now]
             if op2.kind == 'hdr':
                 res = op2.result
                 if res['admit']:
@@ -309,7 +390,7 @@ class AdmissionBench:
                 self.stats[name] += op2.result['gev'][k]
         if op3 is not None:
             if op3.kind == 'hdr':
-                nxt['dec'] = model.decision(op3)
+                op3.slot['dec'] = model.decision(op3)
                 port, bits = model.events(op3)
                 nxt['ev'][port] = bits
                 self.stats['admit'] += int(op3.result['admit'])
@@ -335,7 +416,7 @@ class AdmissionBench:
             self.error(f'ad_pp_hdrm_nz {hnz}, expected {exp["hdrm_nz"]}')
         if int(dut.ad_charged.value) != exp['ct']:
             self.error(f'ad_charged {int(dut.ad_charged.value)}, expected {exp["ct"]}')
-        gev = field_list(int(dut.ad_gev.value), 1, 4)
+        gev = field_list(int(dut.ad_gev.value), 1, 5)
         if gev != exp['gev']:
             self.error(f'ad_gev {gev}, expected {exp["gev"]}')
         ev = [field_list(w, 1, 6) for w in field_list(int(dut.ad_ev.value), 6, self.ports)]
@@ -343,17 +424,15 @@ class AdmissionBench:
             self.dut_events.append(ev)
         if ev != exp['ev']:
             self.error(f'ad_ev {ev}, expected {exp["ev"]}')
+        # decisions follow the arrival order, with an overrun drop in its place
         dec_valid = int(dut.ad_dec_valid.value)
-        if exp['dec'] is None:
-            if dec_valid:
-                self.error('unexpected decision')
-        elif not dec_valid:
-            self.error('missing decision')
-        else:
+        if dec_valid:
             got = int(dut.ad_dec_data.value)
             self.dut_decisions.append(unpack(DEC, got))
-            want = exp['dec']
-            if got != want:
+            want = self.dec_slots.popleft()['dec'] if self.dec_slots else None
+            if want is None:
+                self.error('decision before its header event was decided')
+            elif got != want:
                 g, w = unpack(DEC, got), unpack(DEC, want)
                 diff = {k: (g[k], w[k]) for k in g if g[k] != w[k]}
                 self.error(f'decision fields differ (got, expected): {diff}')

@@ -260,6 +260,7 @@ async def release_rollback_and_charge_meet(dut):
         # the header charges in stage 2 two cycles after it is sent; the
         # counted release is registered on entry, so it is sent one cycle
         # earlier to reach the counters in that same cycle
+        await bench.clear_of_slots()
         start = bench.cycle
         bench.release_plan = lambda b, s=start: [q, (q, 25)] if b.cycle == s + 1 else []
         bench.send_header(bench.header(port=port, prio=prio, roce=1, qpn=qpn, cells=9))
@@ -276,3 +277,90 @@ async def release_rollback_and_charge_meet(dut):
         got = int(bench.read_pools()[1][q])
         if got != queued:
             raise CheckError(f'gap {gap}: shared cells of the queue {got}, expected {queued}')
+
+
+class Flood:
+    """A header event every cycle, with rollbacks, credits and register commands always waiting."""
+
+    def __init__(self, bench, qpn, period=1):
+        self.qpn = qpn
+        self.period = period
+
+    def __call__(self, bench):
+        rng = bench.rng
+        if bench.cycle % self.period == 0:
+            bench.send_header(bench.header(port=rng.randrange(bench.ports), prio=rng.randrange(8),
+                                           roce=1, qpn=self.qpn, cells=1))
+        if not bench.unch_queue:
+            bench.unch_queue.append(dict(qpn=self.qpn, gen=1, cells=1))
+        if not bench.cr_queue:
+            bench.cr_queue.append(dict(qpn=self.qpn, gen=1, cells=1, junk=0))
+        if not bench.reg_queue:
+            bench.qp_read(rng.randrange(4096))
+
+
+@cocotb.test()
+async def header_every_cycle(dut):
+    """Every waiting kind is served within 64 cycles and overrun drops are rolled back."""
+    ports = ports_of(dut)
+    bench = AdmissionBench(dut, Config(ports=ports, shared_pool=20000), SEED + 5, max_cycles=40000)
+    await bench.start()
+    qpn = (2 << 12) | 11
+    await install(bench, 11, 2)
+    # the bench checks the service bounds and the order of decisions each cycle
+    await bench.run(6000, driver=Flood(bench, qpn))
+    await bench.drain()
+    s = bench.stats
+    dut._log.info(f'flood: {s}')
+    drops = [d for d in bench.dut_decisions if d['admit'] == 0]
+    if s['overrun'] == 0 or len(drops) != s['overrun']:
+        raise CheckError(f'{s["overrun"]} overrun drops, {len(drops)} drop decisions')
+    # with one header event a cycle, one slot in 16 is lost to the side kinds
+    if not 6000 // 16 - 8 <= s['overrun'] <= 6000 // 16 + 8:
+        raise CheckError(f'{s["overrun"]} overrun drops in 6000 cycles')
+    if s['hdr'] + s['overrun'] != 6000:
+        raise CheckError(f'header events lost: {s}')
+
+
+@cocotb.test()
+async def line_rate_never_overruns(dut):
+    """A header event every second cycle never fills the queue, whatever waits."""
+    ports = ports_of(dut)
+    bench = AdmissionBench(dut, Config(ports=ports, shared_pool=20000), SEED + 6, max_cycles=20000)
+    await bench.start()
+    qpn = (2 << 12) | 12
+    await install(bench, 12, 2)
+    await bench.run(4000, driver=Flood(bench, qpn, period=2))
+    await bench.drain()
+    if bench.stats['overrun'] != 0:
+        raise CheckError(f'{bench.stats["overrun"]} overrun drops at one event in two cycles')
+
+
+@cocotb.test()
+async def sweep_covers_every_entry(dut):
+    """Under a header event every cycle the sweep clears every entry within 262,144 cycles."""
+    ports = ports_of(dut)
+    cfg = Config(ports=ports, shared_pool=30000, cnp_interval=1)
+    bench = AdmissionBench(dut, cfg, SEED + 7, max_cycles=300000)
+    await bench.start()
+    entries = (0, 1, 2047, 4094, 4095)
+    for idx in entries:
+        await install(bench, idx, 1)
+    bench.now = 10
+    for idx in entries:
+        bench.send_header(bench.header(roce=1, qpn=(1 << 12) | idx, ecn=CE))
+    await bench.drain()
+    if bench.stats['cnp'] != len(entries):
+        raise CheckError(f'{bench.stats["cnp"]} CNP requests, expected {len(entries)}')
+    bench.now = 20
+    start = bench.cycle
+    # unknown QPs, so the flood changes no entry
+    await bench.run(262144, driver=Flood(bench, (9 << 12) | 3000))
+    swept = len([t for t in bench.sweeps if t >= start])
+    if swept < 4096:
+        raise CheckError(f'{swept} sweep operations in 262,144 cycles')
+    await bench.drain()
+    for idx in entries:
+        entry = await read_entry(bench, idx)
+        if entry['recent'] != 0:
+            raise CheckError(f'entry {idx} still recent after 262,144 cycles')
