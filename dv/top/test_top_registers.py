@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from kp4env import PortsEnv
-from kpenv import RESP_OKAY, RESP_SLVERR, packets, regs, watchdog
+from kpenv import RESP_OKAY, RESP_SLVERR, packets, qp_data, regs, watchdog
 
 QPN = 0x000F01
 QPNS = (QPN, 0x000F02, 0x010F03, 0x000F04)
@@ -327,7 +327,7 @@ async def read_latency(env, record):
 
 @cocotb.test()
 async def counter_read_within_16_cycles(dut):
-    """Every counter word read while minimum frames count on every port returns within 16 cycles."""
+    """Every counter word read while minimum frames count, or are dropped, on every port returns within 16 cycles."""
     env = PortsEnv(dut, seed=564)
     ports = env.num_ports
 
@@ -354,6 +354,37 @@ async def counter_read_within_16_cycles(dut):
         slow = [latency for latency in latencies if latency > 16]
         if slow:
             env.error(f"{len(slow)} counter reads took more than 16 cycles, longest {max(slow)}")
+
+        # the drop counters read while every frame is dropped, which is the most drop events the MACs can give
+        await env.wait_idle()
+        await env.drain()
+        await env.write(regs.SHARED_POOL, 0)
+        for port in range(ports):
+            await env.write(regs.queue_reg(port, 0, regs.Q_FLOOR), 0)
+        await env.write(regs.COMMIT, 1)
+        for index in range(6000 // ports):
+            for port in range(ports):
+                env.queue_frame(packets.roce_sized(QPNS[port], 60, psn=index), port)
+        await ClockCycles(dut.clk, 200)
+        latencies.clear()
+        monitor = cocotb.start_soon(read_latency(env, latencies))
+        for qid in range(8 * ports):
+            for reason in regs.DROP_REASONS:
+                addr = regs.drop_stat(qid, reason)
+                await env.read(addr)
+                await env.read(addr + 4)
+        for port in range(ports):
+            await env.read(regs.drop_stat(8 * port, "POOL"))
+        busy = env.driver.busy() or any(queue.frames for queue in env.queues)
+        monitor.cancel()
+        drops = sum(env.model.drop_stats[8 * port]["POOL"] for port in range(ports))
+        env.log.info("%d drop counter reads during %d drops, longest %d cycles, traffic still running: %s",
+                     len(latencies), drops, max(latencies), busy)
+        if not busy:
+            env.error("the dropped traffic ended before the reads did")
+        slow = [latency for latency in latencies if latency > 16]
+        if slow:
+            env.error(f"{len(slow)} drop counter reads took more than 16 cycles, longest {max(slow)}")
         await env.finish_ports(qpns=QPNS[:ports])
 
     await watchdog(body(), 1500000)
@@ -465,3 +496,40 @@ async def strict_priority_and_zero_quantum(dut):
         await env.finish_ports(qpns=QPNS[:ports])
 
     await watchdog(body(), 1000000)
+
+
+@cocotb.test()
+async def qp_command_during_clear(dut):
+    """A QP write issued during the QP memory clear waits with BUSY set, and a command written meanwhile is ignored."""
+    env = PortsEnv(dut, seed=567)
+
+    async def body():
+        await env.reset()
+        await ClockCycles(dut.clk, 4)
+        data = qp_data(QPN, limit=77)
+        await env.write(regs.QP_INDEX, QPN & 0xFFF)
+        await env.write(regs.QP_DATA_LO, data & 0xFFFFFFFF)
+        await env.write(regs.QP_DATA_HI, data >> 32)
+        await env.write(regs.QP_CMD, regs.QP_CMD_WRITE)
+        busy = await env.read(regs.QP_CMD)
+        status = await env.read(regs.STATUS)
+        if status & regs.STATUS_QP_INIT_DONE:
+            env.error("QP_INIT_DONE already set, the command did not meet the clear")
+        if not busy & regs.QP_CMD_BUSY:
+            env.error(f"QP_CMD reads 0x{busy:08x} while its write waits for the clear")
+        # a read command while BUSY would overwrite QP_DATA with the entry, generation included
+        await env.write(regs.QP_CMD, regs.QP_CMD_READ, model=False)
+        await env.wait_init()
+        await env.qp_wait()
+        low = await env.read(regs.QP_DATA_LO)
+        high = await env.read(regs.QP_DATA_HI)
+        if (high << 32) | low != data:
+            env.error(f"QP_DATA 0x{high:08x}_{low:08x} after a command written while BUSY, 0x{data:016x} written")
+        entry = await env.qp_read(QPN & 0xFFF)
+        if not entry.valid or entry.limit != 77 or entry.gen != 1:
+            env.error(f"entry written during the clear reads {entry}")
+        env.model.qps[QPN & 0xFFF] = entry
+        await env.check_counters()
+        env.check()
+
+    await watchdog(body(), 200000)
