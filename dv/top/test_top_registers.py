@@ -325,6 +325,17 @@ async def read_latency(env, record):
             started = env.cycle
 
 
+async def feed_minimum_frames(env, feeding):
+    """Keeps minimum frames queued on every port until told to stop."""
+    psn = 0
+    while feeding["on"]:
+        for port in range(env.num_ports):
+            while len(env.queues[port].frames) < 8:
+                env.queue_frame(packets.roce_sized(QPNS[port], 60, psn=psn), port)
+                psn += 1
+        await ClockCycles(env.dut.clk, 16)
+
+
 @cocotb.test()
 async def counter_read_within_16_cycles(dut):
     """Every counter word read while minimum frames count, or are dropped, on every port returns within 16 cycles."""
@@ -333,10 +344,8 @@ async def counter_read_within_16_cycles(dut):
 
     async def body():
         await env.bring_up(qpns=QPNS[:ports])
-        # enough minimum frames to outlast every read, on one port or four
-        for index in range(6000 // ports):
-            for port in range(ports):
-                env.queue_frame(packets.roce_sized(QPNS[port], 60, psn=index), port)
+        feeding = {"on": True}
+        cocotb.start_soon(feed_minimum_frames(env, feeding))
         await ClockCycles(dut.clk, 200)
         latencies = []
         monitor = cocotb.start_soon(read_latency(env, latencies))
@@ -346,6 +355,7 @@ async def counter_read_within_16_cycles(dut):
             await env.read(addr)
             await env.read(addr + 4)
         busy = env.driver.busy() or any(queue.frames for queue in env.queues)
+        feeding["on"] = False
         monitor.cancel()
         env.log.info("%d counter reads, longest %d cycles, traffic still running: %s", len(latencies),
                      max(latencies), busy)
@@ -362,9 +372,8 @@ async def counter_read_within_16_cycles(dut):
         for port in range(ports):
             await env.write(regs.queue_reg(port, 0, regs.Q_FLOOR), 0)
         await env.write(regs.COMMIT, 1)
-        for index in range(6000 // ports):
-            for port in range(ports):
-                env.queue_frame(packets.roce_sized(QPNS[port], 60, psn=index), port)
+        feeding["on"] = True
+        cocotb.start_soon(feed_minimum_frames(env, feeding))
         await ClockCycles(dut.clk, 200)
         latencies.clear()
         monitor = cocotb.start_soon(read_latency(env, latencies))
@@ -376,6 +385,7 @@ async def counter_read_within_16_cycles(dut):
         for port in range(ports):
             await env.read(regs.drop_stat(8 * port, "POOL"))
         busy = env.driver.busy() or any(queue.frames for queue in env.queues)
+        feeding["on"] = False
         monitor.cancel()
         drops = sum(env.model.drop_stats[8 * port]["POOL"] for port in range(ports))
         env.log.info("%d drop counter reads during %d drops, longest %d cycles, traffic still running: %s",
