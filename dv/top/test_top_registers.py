@@ -543,3 +543,36 @@ async def qp_command_during_clear(dut):
         env.check()
 
     await watchdog(body(), 200000)
+
+
+@cocotb.test()
+async def drr_quantum_share(dut):
+    """Two backlogged priorities with quanta of 4,096 and 1,024 bytes share the host about 4 to 1."""
+    env = PortsEnv(dut, seed=568)
+    ports = env.num_ports
+
+    async def body():
+        await env.bring_up(qpns=QPNS[:ports])
+        await env.write(regs.DRR_QUANTUM + 4 * 1, 4096)
+        await env.write(regs.DRR_QUANTUM + 4 * 2, 1024)
+        env.keep_delivered = True
+        env.host.pause = True
+        for index in range(48 // ports):
+            for prio in (1, 2):
+                for port in range(ports):
+                    env.queue_frame(packets.roce_sized(QPNS[port], 1000, psn=index,
+                                                       tags=((packets.TPID_CTAG, prio, 1),)), port)
+        await env.wait_idle()
+        await ClockCycles(dut.clk, 200)
+        env.host.pause = False
+        await env.drain()
+
+        # the first packets fill the read-ahead before the host runs, so the share is taken after them
+        served = [meta.qprio for meta, _ in env.delivered][4:44]
+        share = served.count(1) / max(served.count(2), 1)
+        env.log.info("priorities served %s, share %.2f", served, share)
+        if not 2.5 <= share <= 6:
+            env.error(f"priority 1 to priority 2 share {share:.2f} with quanta of 4,096 and 1,024 bytes")
+        await env.finish_ports(qpns=QPNS[:ports])
+
+    await watchdog(body(), 1000000)
