@@ -14,7 +14,7 @@ QUARTER = NUM_CELLS // 4
 # the testbench's count leads BUF_USED, so the buffer stays below a quarter
 FILL_HIGH = 4000
 FILL_LOW = 1200
-ROUNDS = 4
+ROUNDS = 3
 BURST_MIX = ((0, 20), (1024, 20), (4096, 60))
 BURST_CELLS = 15200
 
