@@ -234,6 +234,10 @@ class PowerEnv(DrivenEnv):
         self.mac_w = mac_w
         self.clock = ClockController(dut.clk) if gated_clock else None
         self.monitor = None
+        self.pfc_lossless = False
+        self.pfc_grant_delay = 40
+        self.pfc_grant_hold = False
+        self.pfc_by_port = [[] for _ in range(num_ports)]
 
     async def reset(self, cycles=8):
         if self.clock is not None and not self.clock_started:
@@ -242,6 +246,54 @@ class PowerEnv(DrivenEnv):
             cocotb.start_soon(self.clock.run())
             self.clock_started = True
         await super().reset(cycles)
+
+    async def _pfc_mac(self):
+        """Grants each request after a delay, unless held, and collects the frames of every port."""
+        dut = self.dut
+        lanes = self.mac_w // 8
+        dut.pfc_tready.value = (1 << self.num_ports) - 1
+        waiting = [None] * self.num_ports
+        frames = [bytearray() for _ in range(self.num_ports)]
+        grant = 0
+        while True:
+            dut.pfc_gnt.value = grant
+            await RisingEdge(dut.clk)
+            grant = 0
+            if self.in_reset:
+                waiting = [None] * self.num_ports
+                continue
+            request = int(dut.pfc_req.value)
+            if request and not self.pfc_lossless:
+                self.error(f"pfc_req 0x{request:x} at cycle {self.cycle} with no lossless priority")
+                self.pfc_lossless = True
+            valid = int(dut.pfc_tvalid.value)
+            if valid:
+                last = int(dut.pfc_tlast.value)
+                data = int(dut.pfc_tdata.value)
+                keep = int(dut.pfc_tkeep.value)
+            for port in range(self.num_ports):
+                bit = 1 << port
+                if valid & bit:
+                    kept = bin((keep >> (lanes * port)) & ((1 << lanes) - 1)).count("1")
+                    chunk = ((data >> (self.mac_w * port)) & ((1 << self.mac_w) - 1)).to_bytes(lanes, "little")
+                    frames[port] += chunk[:kept]
+                    if last & bit:
+                        self.pfc_by_port[port].append((self.cycle, packets.parse_pfc(bytes(frames[port]))))
+                        if len(frames[port]) != 60:
+                            self.error(f"PFC frame of {len(frames[port])} bytes on port {port}")
+                        frames[port] = bytearray()
+                if request & bit and waiting[port] is None:
+                    waiting[port] = self.cycle + self.pfc_grant_delay
+                if waiting[port] is not None and self.cycle >= waiting[port] and not self.pfc_grant_hold:
+                    grant |= bit
+                    waiting[port] = None
+
+    def count_pfc_frames(self):
+        """The model's PFC counters follow the frames collected on the wire."""
+        for port, frames in enumerate(self.pfc_by_port):
+            xoff = sum(1 for _, frame in frames if any(frame["times"]))
+            self.model.port_stats[port]["PFC_XOFF_FRAMES"] = xoff
+            self.model.port_stats[port]["PFC_XON_FRAMES"] = len(frames) - xoff
 
     def attach_monitor(self):
         if self.monitor is None:

@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from kpenv import CheckError, packets, regs, watchdog
+from kpenv import CheckError, regs, watchdog
 from kppower import LINE_GBPS, QPNS, FrameMaker, PacedSource, PowerEnv
 
 # cycles after a port's last beat before its receive state must be gated
@@ -20,53 +20,18 @@ GRANT_DELAY = 40
 
 
 class GatingEnv(PowerEnv):
-    """Four ports with a PFC MAC on each, which grants after a delay and collects the frame."""
+    """Four ports, with the time of each port's last beat."""
 
     def __init__(self, dut, seed):
         super().__init__(dut, seed)
         if self.num_ports != 4:
             raise CheckError("the per-port clock enables are a KP4 feature")
         self.last_beat = [0] * self.num_ports
-        self.pfc_by_port = [[] for _ in range(self.num_ports)]
+        self.pfc_grant_delay = GRANT_DELAY
         self.driver.beat_listeners.append(self._beat)
 
     def _beat(self, port, record, beat):
         self.last_beat[port] = self.cycle
-
-    async def _pfc_mac(self):
-        dut = self.dut
-        dut.pfc_tready.value = (1 << self.num_ports) - 1
-        waiting = [None] * self.num_ports
-        frames = [bytearray() for _ in range(self.num_ports)]
-        grant = 0
-        while True:
-            dut.pfc_gnt.value = grant
-            await RisingEdge(dut.clk)
-            grant = 0
-            if self.in_reset:
-                waiting = [None] * self.num_ports
-                continue
-            request = int(dut.pfc_req.value)
-            valid = int(dut.pfc_tvalid.value)
-            last = int(dut.pfc_tlast.value)
-            data = int(dut.pfc_tdata.value)
-            keep = int(dut.pfc_tkeep.value)
-            for port in range(self.num_ports):
-                bit = 1 << port
-                if valid & bit:
-                    lanes = (keep >> (16 * port)) & 0xFFFF
-                    chunk = ((data >> (128 * port)) & ((1 << 128) - 1)).to_bytes(16, "little")
-                    frames[port] += chunk[:bin(lanes).count("1")]
-                    if last & bit:
-                        self.pfc_by_port[port].append((self.cycle, packets.parse_pfc(bytes(frames[port]))))
-                        if len(frames[port]) != 60:
-                            self.error(f"PFC frame of {len(frames[port])} bytes on port {port}")
-                        frames[port] = bytearray()
-                if request & bit and waiting[port] is None:
-                    waiting[port] = self.cycle + GRANT_DELAY
-                if waiting[port] is not None and self.cycle >= waiting[port]:
-                    grant |= bit
-                    waiting[port] = None
 
 
 class RxGateCheck:
@@ -197,6 +162,7 @@ async def pfc_clock_through_pause_and_drop_mode(dut):
 
     async def body():
         await env.bring_up()
+        env.pfc_lossless = True
         await env.write(regs.port_reg(PAUSE_PORT, regs.P_CFG), 1 << (8 + PAUSE_PRIO))
         await env.write(regs.port_reg(PAUSE_PORT, regs.P_MAC_LO), MAC_ADDRESS & 0xFFFFFFFF)
         await env.write(regs.port_reg(PAUSE_PORT, regs.P_MAC_HI), MAC_ADDRESS >> 32)
@@ -263,12 +229,7 @@ async def pfc_clock_through_pause_and_drop_mode(dut):
             env.error(f"STORM {storm}, one storm expected")
         check.report()
 
-        # the counters follow the frames seen on the wire
-        for port in range(4):
-            frames = env.pfc_by_port[port]
-            xoff = sum(1 for _, f in frames if any(f["times"]))
-            env.model.port_stats[port]["PFC_XOFF_FRAMES"] = xoff
-            env.model.port_stats[port]["PFC_XON_FRAMES"] = len(frames) - xoff
+        env.count_pfc_frames()
         await env.finish(qpns=QPNS)
 
     await watchdog(body(), 400000)

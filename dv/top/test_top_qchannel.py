@@ -445,3 +445,54 @@ async def stop_denied_with_cnp_pending(dut):
         await env.finish(qpns=QPNS)
 
     await watchdog(body(), 200000)
+
+
+@cocotb.test()
+async def stop_denied_with_pfc_pending(dut):
+    """A request while an XON waits for its grant, with the buffer already empty, is denied."""
+    env, source, channel = await start_env(dut, 729)
+    maker = FrameMaker(random.Random(729), qpns=QPNS[:2])
+    label = "PFC request pending"
+
+    async def body():
+        env.pfc_lossless = True
+        await env.write(regs.port_reg(0, regs.P_CFG), 1 << 8)
+        await env.write(regs.port_reg(0, regs.P_MAC_LO), 0xCCDD0001)
+        await env.write(regs.port_reg(0, regs.P_MAC_HI), 0x02AA)
+        await env.write(regs.port_reg(0, regs.P_HEADROOM), 1200)
+        await env.write(regs.queue_reg(0, 0, regs.Q_XOFF), 40)
+        await env.write(regs.queue_reg(0, 0, regs.Q_XON), 20)
+        await env.write(regs.COMMIT, 1)
+
+        # priority 0 of port 0 crosses XOFF with the host stalled
+        env.host.pause = True
+        frames = env.pfc_by_port[0]
+        while not frames:
+            if not source.records:
+                source.records.append(wire_record(maker.wire(payload=1024), 0))
+            await ClockCycles(dut.clk, 16)
+        source.records.clear()
+        while env.driver.ports[0].frame is not None:
+            await RisingEdge(dut.clk)
+
+        # the drained queue asks for an XON, which the MAC does not grant yet
+        env.pfc_grant_hold = True
+        await env.drain()
+        for _ in range(2000):
+            if int(dut.pfc_req.value) & 1:
+                break
+            await RisingEdge(dut.clk)
+        else:
+            env.error("no XON request after the paused queue drained")
+        await denied(env, channel, label)
+        await withdraw(env, channel, label, hold_cycles=100)
+        env.pfc_grant_hold = False
+        await ClockCycles(dut.clk, 200)
+        xon = [frame for _, frame in frames[1:] if frame["enables"] & 1 and not frame["times"][0]]
+        if not xon:
+            env.error("no XON frame after the grant")
+        await final_stop(env, channel, label)
+        env.count_pfc_frames()
+        await env.finish(qpns=QPNS, expect_pfc=True)
+
+    await watchdog(body(), 200000)
