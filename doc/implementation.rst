@@ -138,12 +138,46 @@ design the same path meets the clock, and the worst admission path is the
 queue's ECN product given above. The ECN multiply is split over two stages,
 with the two partial products registered between them.
 
+Clock gating
+============
+
+Each register group is clocked through ``kp_clock_gate``, which synthesis maps
+to one ``ICGx1_ASAP7_75t_R`` cell. The register bits behind each gate are
+counted in the netlist of each build by ``dv/checkers/cg_table.py``, which
+follows every register clock pin back through buffers to a gate or to
+``clk``. A gate that takes its clock from another gate is recorded with that
+parent, and the RAM macros are not counted. The script writes the table that
+the clock-enable monitor of the testbench reads, one file a build
+(``dv/checkers/kp_cg_table_kp1.svh`` and ``dv/checkers/kp_cg_table_kp4.svh``).
+The tables must be written again after every change of the RTL, from the
+netlists of ``make synth-kp1`` and ``make synth-kp4``.
+
+=====  =====  ===========  ===================  ==========
+Build  Gates  Gated bits   Free-running bits    Free share
+=====  =====  ===========  ===================  ==========
+KP1    338    39,500       3,917                9.0%
+KP4    902    69,142       5,319                7.1%
+=====  =====  ===========  ===================  ==========
+
+The figures were read from the netlists of ``make synth-kp1`` and ``make
+synth-kp4``. The holding registers of the RAM wrappers are clocked only in the
+cycle after a read, and every entry of ``kp_fifo`` only in the cycle it is
+written. Most of the remaining free-running bits are pointers, counters and
+valid flags. The figures under Results and Units were measured before these
+registers were gated and have not been measured again since.
+
+The monitor, ``u_cg_monitor`` in ``kp_top``, adds the total register bits and
+the bits whose gate is off in every cycle, so a test takes the gated share of
+register-bit cycles over its window from two readings. A gate is counted as
+off when its own enable or the enable of any gate above it is low.
+
 Checks
 ======
 
 Synthesis refuses a combinational loop, and all four runs completed. The only
 latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
-``kp_clock_gate`` (160 in KP1 and 340 in KP4), and ``make synth`` fails on any other.
+``kp_clock_gate`` (338 in KP1 and 902 in KP4, from ``make synth-kp1`` and
+``make synth-kp4``), and ``make synth`` fails on any other.
 
 Not run
 =======

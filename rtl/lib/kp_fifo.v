@@ -18,7 +18,6 @@ module kp_fifo #(
   localparam ADDR_WIDTH = $clog2(DEPTH);
   localparam [ADDR_WIDTH:0] COUNT_FULL = DEPTH;
 
-  reg  [     WIDTH-1:0] mem                        [0:DEPTH-1];
   reg  [ADDR_WIDTH-1:0] wr_ptr_q;
   reg  [ADDR_WIDTH-1:0] rd_ptr_q;
   reg  [  ADDR_WIDTH:0] count_q;
@@ -59,16 +58,33 @@ module kp_fifo #(
     end
   end
 
-  // storage
-  always @(posedge clk) begin
-    if (push) begin
-      mem[wr_ptr_q] <= wr_data;
+  // storage, each entry clocked only in the cycle it is written
+  wire [DEPTH*WIDTH-1:0] entries;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      reg  [WIDTH-1:0] data_q;
+      wire             entry_clk;
+
+      kp_clock_gate u_gate (
+          .clk(clk),
+          .gate_en(push && (wr_ptr_q == entry)),
+          .test_en(1'b0),
+          .gate_clk(entry_clk)
+      );
+
+      always @(posedge entry_clk) begin
+        data_q <= wr_data;
+      end
+
+      assign entries[entry*WIDTH+:WIDTH] = data_q;
     end
-  end
+  endgenerate
 
   assign wr_ready = !full_q;
   assign rd_valid = !empty_q;
-  assign rd_data  = mem[rd_ptr_q];
+  assign rd_data  = entries[rd_ptr_q*WIDTH+:WIDTH];
   assign count    = count_q;
   assign full     = full_q;
   assign empty    = empty_q;

@@ -13,7 +13,7 @@ module kp_ram_1r1w #(
 
 `ifndef SYNTHESIS
 
-  // behavioural model, read before write
+  // behavioural model of the macros or the flops, read before write
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rd_data_q;
 
@@ -28,13 +28,36 @@ module kp_ram_1r1w #(
 
   assign rd_data = rd_data_q;
 
-`else
+`endif
 
-  localparam ADDR_WIDTH = $clog2(DEPTH);
   localparam USE_MACRO = (DEPTH * WIDTH > 4096);
 
   generate
     if (USE_MACRO) begin : g_macro
+      // The clock gate is instantiated in simulation too, so that the gates of
+      // the simulated design are those of the netlist. The behavioural model
+      // above does not use its clock.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire hold_clk;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg  read_q;
+
+      // the holding register is clocked only in the cycle after a read;
+      // read_q takes no reset because the wrapper has no reset input
+      always @(posedge clk) begin
+        read_q <= rd_en;
+      end
+
+      kp_clock_gate u_hold_gate (
+          .clk(clk),
+          .gate_en(read_q),
+          .test_en(1'b0),
+          .gate_clk(hold_clk)
+      );
+
+`ifdef SYNTHESIS
+
+      localparam ADDR_WIDTH = $clog2(DEPTH);
       localparam TILE_DEPTH = 128;
       localparam TILE_WIDTH = 64;
       localparam TILE_ADDR_WIDTH = 7;
@@ -55,9 +78,8 @@ module kp_ram_1r1w #(
       reg     [       ROW_WIDTH-1:0] row_rd_data;
       /* verilator lint_on UNUSEDSIGNAL */
       reg     [ROW_SELECT_WIDTH-1:0] rd_row_q;
-      reg                            read_q;
-      reg     [           WIDTH-1:0] hold_q;
       integer                        row_index;
+      wire    [           WIDTH-1:0] macro_rd_data;
 
       // address split
       if (ADDR_WIDTH > TILE_ADDR_WIDTH) begin : g_rows
@@ -96,16 +118,12 @@ module kp_ram_1r1w #(
         end
       end
 
-      // output select
-      // these registers take no reset because rd_data is undefined until
-      // the first read, and the wrapper has no reset input
+      // row select
+      // no reset, because rd_data is undefined until the first read and the
+      // wrapper has no reset input
       always @(posedge clk) begin
-        read_q <= rd_en;
         if (rd_en) begin
           rd_row_q <= rd_row;
-        end
-        if (read_q) begin
-          hold_q <= row_rd_data[WIDTH-1:0];
         end
       end
 
@@ -118,8 +136,23 @@ module kp_ram_1r1w #(
         end
       end
 
-      assign rd_data = read_q ? row_rd_data[WIDTH-1:0] : hold_q;
+      assign macro_rd_data = row_rd_data[WIDTH-1:0];
+
+
+      reg [WIDTH-1:0] hold_q;
+
+      always @(posedge hold_clk) begin
+        hold_q <= macro_rd_data;
+      end
+
+      assign rd_data = read_q ? macro_rd_data : hold_q;
+
+`endif
+
     end else begin : g_flop
+
+`ifdef SYNTHESIS
+
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_q;
 
@@ -133,9 +166,10 @@ module kp_ram_1r1w #(
       end
 
       assign rd_data = rd_data_q;
-    end
-  endgenerate
 
 `endif
+
+    end
+  endgenerate
 
 endmodule

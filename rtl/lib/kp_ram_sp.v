@@ -37,11 +37,37 @@ module kp_ram_sp #(
   wire read_en = access_en && !ram_we;
   wire write_en = access_en && ram_we;
 
+`ifndef SYNTHESIS
+
+  // behavioural model of the macro or the flops
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_q;
+
+  always @(posedge clk) begin
+    if (write_en) begin
+      mem[ram_addr] <= ram_wdata;
+    end
+    if (read_en) begin
+      rdata_q <= mem[ram_addr];
+    end
+  end
+
+  assign ram_rdata = rdata_q;
+
+`endif
+
   localparam USE_MACRO = (DEPTH == 2048) && (DEPTH * WIDTH > 4096);
 
   generate
     if (USE_MACRO) begin : g_macro
+      // The clock gates are instantiated in simulation too, so that the gates
+      // of the simulated design are those of the netlist. The behavioural model
+      // above does not use their clocks.
+      /* verilator lint_off UNUSEDSIGNAL */
       wire macro_clk;
+      wire hold_clk;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg  read_q;
 
       // the macro clock stops while the bank sleeps
       kp_clock_gate u_clock_gate (
@@ -51,24 +77,23 @@ module kp_ram_sp #(
           .gate_clk(macro_clk)
       );
 
-`ifndef SYNTHESIS
-
-      // behavioural model of the macro
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
-
-      always @(posedge macro_clk) begin
-        if (write_en) begin
-          mem[ram_addr] <= ram_wdata;
-        end
-        if (read_en) begin
-          rdata_q <= mem[ram_addr];
+      // the holding register is clocked only in the cycle after a read
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_q <= 1'b0;
+        end else begin
+          read_q <= read_en;
         end
       end
 
-      assign ram_rdata = rdata_q;
+      kp_clock_gate u_hold_gate (
+          .clk     (clk),
+          .gate_en (read_q),
+          .test_en (1'b0),
+          .gate_clk(hold_clk)
+      );
 
-`else
+`ifdef SYNTHESIS
 
       localparam TILE_WIDTH = 39;
       localparam TILES = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -79,7 +104,6 @@ module kp_ram_sp #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PAD_WIDTH-1:0] macro_rdata;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg                  read_q;
       reg  [    WIDTH-1:0] hold_q;
 
       assign macro_wdata = {{(PAD_WIDTH - WIDTH) {1'b0}}, ram_wdata};
@@ -98,18 +122,8 @@ module kp_ram_sp #(
 
       // the macro output is only defined after a read, so a holding
       // register keeps the last read word without adding latency
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          read_q <= 1'b0;
-        end else begin
-          read_q <= read_en;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (read_q) begin
-          hold_q <= macro_rdata[WIDTH-1:0];
-        end
+      always @(posedge hold_clk) begin
+        hold_q <= macro_rdata[WIDTH-1:0];
       end
 
       assign ram_rdata = read_q ? macro_rdata[WIDTH-1:0] : hold_q;
@@ -117,6 +131,9 @@ module kp_ram_sp #(
 `endif
 
     end else begin : g_flop
+
+`ifdef SYNTHESIS
+
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_q;
 
@@ -130,6 +147,9 @@ module kp_ram_sp #(
       end
 
       assign ram_rdata = rdata_q;
+
+`endif
+
     end
   endgenerate
 

@@ -476,7 +476,7 @@ class BufBench:
     def ram_row(self, index):
         bank = index >> ROW_W
         row = index & ((1 << ROW_W) - 1)
-        return self.dut.g_bank[bank].u_ram.g_macro.mem[row]
+        return self.dut.g_bank[bank].u_ram.mem[row]
 
     def flip(self, index, bits):
         handle = self.ram_row(index)
