@@ -169,7 +169,25 @@ registers were gated and have not been measured again since.
 The monitor, ``u_cg_monitor`` in ``kp_top``, adds the total register bits and
 the bits whose gate is off in every cycle, so a test takes the gated share of
 register-bit cycles over its window from two readings. A gate is counted as
-off when its own enable or the enable of any gate above it is low.
+off when its own enable or the enable of any gate above it is low. The monitor
+selects the table of its build by ``NUM_PORTS``. A table entry with no gate in
+the design stops the build of the simulation, and a gate with no table entry
+stops the simulation at time zero.
+
+====================  ==========  ==========================================
+Signal                Width       Meaning
+====================  ==========  ==========================================
+``cg_total_q``        64          register-bit cycles since reset
+``cg_off_q``          64          register-bit cycles with the gate off,
+                                  since reset
+``cg_banks_asleep``   8           data banks asleep in this cycle
+``cg_wfifo_count``    8           entries in the elastic write FIFO in
+                                  front of the bank writes
+``cg_port_rx_on``     NUM_PORTS   the clock of the port's ingress, parser
+                                  and ICRC state is enabled
+``cg_port_pfc_on``    NUM_PORTS   the clock of the port's PFC state is
+                                  enabled
+====================  ==========  ==========================================
 
 Checks
 ======
