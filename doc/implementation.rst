@@ -164,12 +164,64 @@ early, ``u_admit.ad_byp_floor_s2``, to ``u_admit.ad_hpu_byp_s2``. In the whole
 KP1 design the admission pipeline meets the clock (183 ps). The ECN stage keeps
 494 ps in KP1 and 504 ps in KP4 when the pipeline is built alone.
 
+Clock gating
+============
+
+Each register group is clocked through ``kp_clock_gate``, which synthesis maps
+to one ``ICGx1_ASAP7_75t_R`` cell. The register bits behind each gate are
+counted in the netlist of each build by ``dv/checkers/cg_table.py``, which
+follows every register clock pin back through buffers to a gate or to
+``clk``. A gate that takes its clock from another gate is recorded with that
+parent, and the RAM macros are not counted. The script writes the table that
+the clock-enable monitor of the testbench reads, one file a build
+(``dv/checkers/kp_cg_table_kp1.svh`` and ``dv/checkers/kp_cg_table_kp4.svh``).
+The tables must be written again after every change of the RTL, from the
+netlists of ``make synth-kp1`` and ``make synth-kp4``.
+
+=====  =====  ===========  ===================  ==========
+Build  Gates  Gated bits   Free-running bits    Free share
+=====  =====  ===========  ===================  ==========
+KP1    338    39,500       3,917                9.0%
+KP4    902    69,142       5,319                7.1%
+=====  =====  ===========  ===================  ==========
+
+The figures were read from the netlists of ``make synth-kp1`` and ``make
+synth-kp4``. The holding registers of the RAM wrappers are clocked only in the
+cycle after a read, and every entry of ``kp_fifo`` only in the cycle it is
+written. Most of the remaining free-running bits are pointers, counters and
+valid flags. The figures under Results and Units were measured before these
+registers were gated and have not been measured again since.
+
+The monitor, ``u_cg_monitor`` in ``kp_top``, adds the total register bits and
+the bits whose gate is off in every cycle, so a test takes the gated share of
+register-bit cycles over its window from two readings. A gate is counted as
+off when its own enable or the enable of any gate above it is low. The monitor
+selects the table of its build by ``NUM_PORTS``. A table entry with no gate in
+the design stops the build of the simulation, and a gate with no table entry
+stops the simulation at time zero.
+
+====================  ==========  ==========================================
+Signal                Width       Meaning
+====================  ==========  ==========================================
+``cg_total_q``        64          register-bit cycles since reset
+``cg_off_q``          64          register-bit cycles with the gate off,
+                                  since reset
+``cg_banks_asleep``   8           data banks asleep in this cycle
+``cg_wfifo_count``    8           entries in the elastic write FIFO in
+                                  front of the bank writes
+``cg_port_rx_on``     NUM_PORTS   the clock of the port's ingress, parser
+                                  and ICRC state is enabled
+``cg_port_pfc_on``    NUM_PORTS   the clock of the port's PFC state is
+                                  enabled
+====================  ==========  ==========================================
+
 Checks
 ======
 
 Synthesis refuses a combinational loop, and all four runs completed. The only
 latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
-``kp_clock_gate`` (161 in KP1 and 341 in KP4), and ``make synth`` fails on any other.
+``kp_clock_gate`` (338 in KP1 and 902 in KP4, from ``make synth-kp1`` and
+``make synth-kp4``), and ``make synth`` fails on any other.
 
 Not run
 =======
