@@ -546,6 +546,11 @@ stay in the buffer and remain charged until their cells are read, so a queue's
 occupancy can be up to 16 cells below the cells of its frames that the host has
 not yet taken.
 
+A frame is chosen by the rules above when it is dequeued, and dequeues run up to
+two frames ahead of the frame whose cells are being read. So besides the frames
+whose cells are held at the host output, up to two frames chosen before a
+higher strict priority frame arrived can still leave ahead of it.
+
 PFC generation
 ==============
 

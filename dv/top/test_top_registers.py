@@ -13,6 +13,8 @@ GLOBAL_RW = (regs.CTRL, regs.INT_ENABLE, regs.TICK_DIV, regs.SHARED_POOL, regs.C
              regs.QP_DATA_LO, regs.QP_DATA_HI)
 OVERRUN = regs.global_stat("DROP_OVERRUN")
 READ_ONLY = (regs.ID, regs.STATUS, regs.TIME_US, regs.BUF_USED, regs.CHARGED)
+# frames that may be dequeued ahead of the frame being read (Scheduling and host output)
+DEQUEUE_AHEAD = 2
 # STATUS holds QP_INIT_DONE, Q_STOPPED, BANK_AWAKE and BANK_LIVE
 STATUS_FIELDS = 0x00FFFF03
 
@@ -492,12 +494,15 @@ async def strict_priority_and_zero_quantum(dut):
             env.error("priority 3 served with a quantum of 0")
 
         # every frame was queued before the host ran, so only the packets that hold the 16 cells read
-        # ahead may come before a waiting priority 5 packet
+        # ahead, and the two packets that may be dequeued behind them, come before a waiting priority 5
+        # packet
         cells = 0
+        ahead = 0
         for index, (port, prio, size) in enumerate(order):
             if cells >= 16:
+                ahead += 1
                 waiting = [item for item in order[index:] if item[1] == 5]
-                if prio != 5 and waiting:
+                if prio != 5 and waiting and ahead > DEQUEUE_AHEAD:
                     env.error(f"packet {index} (port {port}, priority {prio}) served while {len(waiting)} strict "
                               f"priority 5 packets wait; (port, priority, cells) in order {order}")
                     break
