@@ -606,7 +606,8 @@ stalled. For each lossless priority the allowance is
 * two maximum frames, ``2 * ceil(MAX_FRAME / 64)`` cells: one that the local
   MAC is sending when the PFC request is made, and one that the partner has
   started when its response delay ends;
-* the bytes on the wire during the partner's response delay, the cable delay in
+* the bytes on the wire during the 20 cycles that the block may take from the
+  crossing to its request, the partner's response delay, the cable delay in
   both directions and the PFC frame itself (84 bytes with preamble and gap),
   taken at the worst packing of 85 wire bytes for each 2 cells, so
   ``2 * ceil(bytes / 85)`` cells.

@@ -8,6 +8,7 @@ QUANTUM_BITS = 512
 PFC_WIRE_BYTES = 84
 PACKING_BYTES = 85
 CELL_BYTES = 64
+XOFF_REQUEST_CYCLES = 20
 
 
 def headroom_allowance(max_frame, delay_bytes):
@@ -16,8 +17,9 @@ def headroom_allowance(max_frame, delay_bytes):
 
 
 def delay_bytes(response_cycles, cable_cycles, wire_bytes_per_cycle):
-    """Wire bytes during the partner's response delay and the cable delay both ways."""
-    return int(-(-(response_cycles + 2 * cable_cycles) * wire_bytes_per_cycle // 1))
+    """Wire bytes during the XOFF request time, the partner's response delay and the cable delay both ways."""
+    cycles = XOFF_REQUEST_CYCLES + response_cycles + 2 * cable_cycles
+    return int(-(-cycles * wire_bytes_per_cycle // 1))
 
 
 def largest_response(budget_cells, priorities, max_frame, cable_cycles, wire_bytes_per_cycle):
@@ -25,7 +27,7 @@ def largest_response(budget_cells, priorities, max_frame, cable_cycles, wire_byt
     per_priority = budget_cells // priorities
     pairs = (per_priority - 2 * ceil_div(max_frame, CELL_BYTES)) // 2
     wire_bytes = pairs * PACKING_BYTES - PFC_WIRE_BYTES
-    return int(wire_bytes / wire_bytes_per_cycle) - 2 * cable_cycles
+    return int(wire_bytes / wire_bytes_per_cycle) - 2 * cable_cycles - XOFF_REQUEST_CYCLES
 
 
 @dataclass
