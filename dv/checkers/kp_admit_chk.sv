@@ -11,11 +11,11 @@ module kp_admit_chk #(
     input logic                       ad_charge_s2,
     input logic [          QID_W-1:0] ad_qid_s2,
     input logic [            N_W-1:0] ad_n_s2,
-    input logic                       ad_rel0_valid_q,
-    input logic [          QID_W-1:0] ad_rel0_qid_q,
-    input logic                       ad_rel1_valid_q,
-    input logic [          QID_W-1:0] ad_rel1_qid_q,
-    input logic [            N_W-1:0] ad_rel1_cells_q,
+    input logic                       lk_rel0_valid,
+    input logic [          QID_W-1:0] lk_rel0_qid,
+    input logic                       lk_rel1_valid,
+    input logic [          QID_W-1:0] lk_rel1_qid,
+    input logic [            N_W-1:0] lk_rel1_cells,
     input logic [            K_W-1:0] ad_ksel_s2,
     input logic [          CNT_W-1:0] ad_fu_rel_sel,
     input logic [          CNT_W-1:0] ad_su_rel_sel,
@@ -41,13 +41,34 @@ module kp_admit_chk #(
   localparam int PRIOS = 8;
   localparam int CNT_MAX = (1 << CNT_W) - 1;
 
-  // cells released from each queue in this cycle
+  // cells released from each queue in this cycle, from the ports a cycle ago
+  logic rel0_valid_q;
+  logic [QID_W-1:0] rel0_qid_q;
+  logic rel1_valid_q;
+  logic [QID_W-1:0] rel1_qid_q;
+  logic [N_W-1:0] rel1_cells_q;
   int released_q[NQ];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel0_valid_q <= 1'b0;
+      rel1_valid_q <= 1'b0;
+    end else begin
+      rel0_valid_q <= lk_rel0_valid;
+      rel1_valid_q <= lk_rel1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rel0_qid_q <= lk_rel0_qid;
+    rel1_qid_q <= lk_rel1_qid;
+    rel1_cells_q <= lk_rel1_cells;
+  end
 
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
-      released_q[q] = ((ad_rel0_valid_q && (int'(ad_rel0_qid_q) == q)) ? 1 : 0) +
-          ((ad_rel1_valid_q && (int'(ad_rel1_qid_q) == q)) ? int'(ad_rel1_cells_q) : 0);
+      released_q[q] = ((rel0_valid_q && (int'(rel0_qid_q) == q)) ? 1 : 0) +
+          ((rel1_valid_q && (int'(rel1_qid_q) == q)) ? int'(rel1_cells_q) : 0);
     end
   end
 
@@ -67,7 +88,7 @@ module kp_admit_chk #(
 
   // a counted release is never empty
   a_counted_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) ad_rel1_valid_q |-> ad_rel1_cells_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) lk_rel1_valid |-> lk_rel1_cells != '0);
 
   // sums over queues
   int hdrm_sum[NUM_PORTS];
@@ -161,11 +182,11 @@ bind kp_admit kp_admit_chk #(
     .ad_charge_s2     (ad_charge_s2),
     .ad_qid_s2        (ad_qid_s2),
     .ad_n_s2          (ad_n_s2),
-    .ad_rel0_valid_q  (ad_rel0_valid_q),
-    .ad_rel0_qid_q    (ad_rel0_qid_q),
-    .ad_rel1_valid_q  (ad_rel1_valid_q),
-    .ad_rel1_qid_q    (ad_rel1_qid_q),
-    .ad_rel1_cells_q  (ad_rel1_cells_q),
+    .lk_rel0_valid    (lk_rel0_valid),
+    .lk_rel0_qid      (lk_rel0_qid),
+    .lk_rel1_valid    (lk_rel1_valid),
+    .lk_rel1_qid      (lk_rel1_qid),
+    .lk_rel1_cells    (lk_rel1_cells),
     .ad_ksel_s2       (ad_ksel_s2),
     .ad_fu_rel_sel    (ad_fu_rel_sel),
     .ad_su_rel_sel    (ad_su_rel_sel),

@@ -47,7 +47,8 @@ module kp_admit (
   localparam CNT_W = KP_CNT_W;
   localparam N_W = KP_PKT_CELLS_W;
   localparam K_W = N_W + 1;
-  localparam SPLIT_W = 2 * N_W;
+  localparam SPLIT_W = N_W;
+  localparam OVR_W = CNT_W + 3;
   localparam WIDE_W = CNT_W + 2;
   localparam KEY_W = CNT_W + 9;
   localparam SUM_W = KEY_W + 2;
@@ -134,20 +135,77 @@ module kp_admit (
   reg ad_byp_occ_s2;
   reg ad_byp_port_s2;
 
-  // floor part f and shared part r of a charge
-  function [SPLIT_W-1:0] floor_split;
-    input [CNT_W-1:0] used;
-    input [CNT_W-1:0] floor;
-    input [CNT_W+1:0] n_less_floor;
-    input [N_W-1:0] n;
-    reg [CNT_W+1:0] over;
-    reg full;
-    reg [N_W-1:0] r;
+  // Whether a release of k cells reaches past the headroom count, and past
+  // the headroom and shared counts together. A release is at most 256
+  // cells, so only the low bits of the counts are added.
+  localparam LOW_W = K_W;
+
+  function past_headroom;
+    input [CNT_W-1:0] hu;
+    input [K_W-1:0] k;
     begin
-      over = {2'b00, used} + n_less_floor;
-      full = (used >= floor);
-      r = full ? n : over[CNT_W+1] ? {N_W{1'b0}} : over[N_W-1:0];
-      floor_split = {n - r, r};
+      past_headroom = !(|hu[CNT_W-1:LOW_W]) && (hu[LOW_W-1:0] < k);
+    end
+  endfunction
+
+  function past_shared;
+    input [CNT_W-1:0] su;
+    input [CNT_W-1:0] hu;
+    input [K_W-1:0] k;
+    reg [LOW_W:0] hs_low;
+    begin
+      hs_low = {1'b0, hu[LOW_W-1:0]} + {1'b0, su[LOW_W-1:0]};
+      past_shared = !(|hu[CNT_W-1:LOW_W]) && !(|su[CNT_W-1:LOW_W]) && (hs_low < {1'b0, k});
+    end
+  endfunction
+
+  // Shared part r of a charge of n cells to a queue whose floor count, after
+  // a release of k cells and an added count add_n - sub_r, is used.
+  // The released floor count is fu, or fu + hu + su - k when the release
+  // reaches the floor. Both candidates are summed in one carry chain each and
+  // clamped, and r is picked last, because synthesis shares one adder
+  // between two sums that are picked directly.
+  function [SPLIT_W-1:0] floor_split;
+    input [CNT_W-1:0] fu;
+    input [CNT_W-1:0] su;
+    input [CNT_W-1:0] hu;
+    input [K_W-1:0] k;
+    input [N_W-1:0] add_n;
+    input [N_W-1:0] sub_r;
+    input [CNT_W-1:0] floor;
+    input [N_W-1:0] n;
+    reg [OVR_W-1:0] fu_w;
+    reg [OVR_W-1:0] su_w;
+    reg [OVR_W-1:0] hu_w;
+    reg [OVR_W-1:0] k_w;
+    reg [OVR_W-1:0] add_w;
+    reg [OVR_W-1:0] sub_w;
+    reg [OVR_W-1:0] floor_w;
+    reg [OVR_W-1:0] n_w;
+    reg [OVR_W-1:0] over_keep;
+    reg [OVR_W-1:0] over_dig;
+    reg [OVR_W-1:0] diff_keep;
+    reg [OVR_W-1:0] diff_dig;
+    reg dig;
+    reg [N_W-1:0] r_keep;
+    reg [N_W-1:0] r_dig;
+    begin
+      fu_w = {{(OVR_W - CNT_W) {1'b0}}, fu};
+      su_w = {{(OVR_W - CNT_W) {1'b0}}, su};
+      hu_w = {{(OVR_W - CNT_W) {1'b0}}, hu};
+      k_w = {{(OVR_W - K_W) {1'b0}}, k};
+      add_w = {{(OVR_W - N_W) {1'b0}}, add_n};
+      sub_w = {{(OVR_W - N_W) {1'b0}}, sub_r};
+      floor_w = {{(OVR_W - CNT_W) {1'b0}}, floor};
+      n_w = {{(OVR_W - N_W) {1'b0}}, n};
+      over_keep = fu_w + add_w + n_w - floor_w - sub_w;
+      over_dig = fu_w + hu_w + su_w + add_w + n_w - floor_w - k_w - sub_w;
+      diff_keep = fu_w + add_w - floor_w - sub_w;
+      diff_dig = fu_w + hu_w + su_w + add_w - floor_w - k_w - sub_w;
+      dig = past_shared(su, hu, k);
+      r_keep = !diff_keep[OVR_W-1] ? n : over_keep[OVR_W-1] ? {N_W{1'b0}} : over_keep[N_W-1:0];
+      r_dig = !diff_dig[OVR_W-1] ? n : over_dig[OVR_W-1] ? {N_W{1'b0}} : over_dig[N_W-1:0];
+      floor_split = dig ? r_dig : r_keep;
     end
   endfunction
 
@@ -155,15 +213,15 @@ module kp_admit (
   // Returns the three released counts and the cells taken from headroom and
   // from the shared pool. Both sums of the counts and k are formed side by
   // side, so only one carry chain precedes the selects.
-  localparam REL_W = 3 * CNT_W + 2 * K_W;
+  localparam REL_W = 3 * CNT_W + 2 * K_W + 2;
 
   function [REL_W-1:0] release_split;
     input [CNT_W-1:0] fu;
     input [CNT_W-1:0] su;
     input [CNT_W-1:0] hu;
     input [K_W-1:0] k;
-    reg [CNT_W:0] h_left;
-    reg [CNT_W+1:0] hs_left;
+    reg [CNT_W-1:0] h_left;
+    reg [CNT_W-1:0] hs_left;
     reg h_short;
     reg hs_short;
     reg [K_W-1:0] s_need;
@@ -173,17 +231,17 @@ module kp_admit (
     reg [K_W-1:0] take_h;
     reg [K_W-1:0] take_s;
     begin
-      h_left = {1'b0, hu} - {{(CNT_W + 1 - K_W) {1'b0}}, k};
-      hs_left = {2'b00, hu} + {2'b00, su} - {{(CNT_W + 2 - K_W) {1'b0}}, k};
-      h_short = h_left[CNT_W];
-      hs_short = hs_left[CNT_W+1];
+      h_left = hu - {{(CNT_W - K_W) {1'b0}}, k};
+      hs_left = hu + su - {{(CNT_W - K_W) {1'b0}}, k};
+      h_short = past_headroom(hu, k);
+      hs_short = past_shared(su, hu, k);
       s_need = k - hu[K_W-1:0];
-      hu_rel = h_short ? {CNT_W{1'b0}} : h_left[CNT_W-1:0];
-      su_rel = !h_short ? su : hs_short ? {CNT_W{1'b0}} : hs_left[CNT_W-1:0];
-      fu_rel = !hs_short ? fu : fu + hs_left[CNT_W-1:0];
+      hu_rel = h_short ? {CNT_W{1'b0}} : h_left;
+      su_rel = !h_short ? su : hs_short ? {CNT_W{1'b0}} : hs_left;
+      fu_rel = !hs_short ? fu : fu + hu + su - {{(CNT_W - K_W) {1'b0}}, k};
       take_h = h_short ? hu[K_W-1:0] : k;
       take_s = !h_short ? {K_W{1'b0}} : hs_short ? su[K_W-1:0] : s_need;
-      release_split = {take_s, take_h, hu_rel, su_rel, fu_rel};
+      release_split = {hs_short, h_short, take_s, take_h, hu_rel, su_rel, fu_rel};
     end
   endfunction
 
@@ -204,6 +262,38 @@ module kp_admit (
         !alpha[KP_ALPHA_W-1] && (used == CNT_MAX),
         alpha[KP_ALPHA_W-1] ? ((wide + 1'b1) << alpha_neg) - 1'b1 : wide >> alpha[KP_ALPHA_W-2:0]
       };
+    end
+  endfunction
+
+  // Against free = max(pool - shared_total, 0), key < free is
+  // key + total - pool < 0 and r <= free (r > 0) is r + total - pool - 1 < 0.
+  // Each is the sign of one carry-save sum, so the loop through the shared
+  // total holds a single carry chain.
+  function shared_check;
+    input [CNT_W-1:0] total;
+    input [CNT_W-1:0] pool;
+    input [N_W-1:0] r;
+    input [KEY_W:0] key;
+    reg [SUM_W-1:0] total_wide;
+    reg [SUM_W-1:0] pool_inv;
+    reg [SUM_W-1:0] key_wide;
+    reg [SUM_W-1:0] r_wide;
+    reg [SUM_W-1:0] key_sum;
+    reg [SUM_W-1:0] r_sum;
+    begin
+      total_wide = {{(SUM_W - CNT_W) {1'b0}}, total};
+      pool_inv = ~{{(SUM_W - CNT_W) {1'b0}}, pool};
+      key_wide = {{(SUM_W - KEY_W) {1'b0}}, key[KEY_W-1:0]};
+      r_wide = {{(SUM_W - N_W) {1'b0}}, r};
+      key_sum = (key_wide ^ total_wide ^ pool_inv) +
+          {((key_wide[SUM_W-2:0] & total_wide[SUM_W-2:0]) |
+            (key_wide[SUM_W-2:0] & pool_inv[SUM_W-2:0]) |
+            (total_wide[SUM_W-2:0] & pool_inv[SUM_W-2:0])), 1'b1};
+      r_sum = (r_wide ^ total_wide ^ pool_inv) +
+          {((r_wide[SUM_W-2:0] & total_wide[SUM_W-2:0]) |
+            (r_wide[SUM_W-2:0] & pool_inv[SUM_W-2:0]) |
+            (total_wide[SUM_W-2:0] & pool_inv[SUM_W-2:0])), 1'b0};
+      shared_check = (r == {N_W{1'b0}}) || (r_sum[SUM_W-1] && !key[KEY_W] && key_sum[SUM_W-1]);
     end
   endfunction
 
@@ -262,50 +352,54 @@ module kp_admit (
   wire [CNT_W-1:0] ad_occ_s2 = ad_byp_occ_s2 ? ad_occ_byp_s2 : ad_occ_pre_s2;
   wire [CNT_W-1:0] ad_hpu_s2 = ad_byp_port_s2 ? ad_hpu_byp_s2 : ad_hpu_pre_s2;
 
+  // a charge of the same queue ahead, to shared or to headroom
+  wire ad_byp_any_s2 = ad_byp_shared_s2 || ad_byp_hdrm_s2;
+
   wire ad_xoff_s2 = pf_xoff[ad_sel_s2];
   wire ad_dropmode_s2 = pf_drop_mode[ad_sel_s2];
 
   assign ad_qdepth_s2 = ad_occ_s2;
 
-  // releases are registered on entry and applied in the next cycle
-  reg ad_rel0_valid_q;
-  reg [KP_QID_W-1:0] ad_rel0_qid_q;
-  reg ad_rel1_valid_q;
-  reg [KP_QID_W-1:0] ad_rel1_qid_q;
-  reg [N_W-1:0] ad_rel1_cells_q;
-  reg [K_W-1:0] ad_rel1_plus_q;
+  // releases are registered on entry, decoded per queue, and applied in the
+  // next cycle
+  reg [NQ*K_W-1:0] ad_rel_count_q;
+  reg [NQ-1:0] ad_rel_hit1_q;
+  reg [NQ-1:0] ad_rel_hit0_q;
   reg [K_W-1:0] ad_rel_total_q;
+  integer rq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ad_rel0_valid_q <= 1'b0;
-      ad_rel0_qid_q   <= {KP_QID_W{1'b0}};
-      ad_rel1_valid_q <= 1'b0;
-      ad_rel1_qid_q   <= {KP_QID_W{1'b0}};
-      ad_rel1_cells_q <= {N_W{1'b0}};
-      ad_rel1_plus_q  <= {K_W{1'b0}};
-      ad_rel_total_q  <= {K_W{1'b0}};
+      ad_rel_count_q <= {(NQ * K_W) {1'b0}};
+      ad_rel_hit1_q  <= {NQ{1'b0}};
+      ad_rel_hit0_q  <= {NQ{1'b0}};
+      ad_rel_total_q <= {K_W{1'b0}};
     end else begin
-      ad_rel0_valid_q <= lk_rel0_valid;
-      ad_rel0_qid_q   <= lk_rel0_qid;
-      ad_rel1_valid_q <= lk_rel1_valid;
-      ad_rel1_qid_q   <= lk_rel1_qid;
-      ad_rel1_cells_q <= lk_rel1_cells;
-      ad_rel1_plus_q  <= {1'b0, lk_rel1_cells} + 1'b1;
-      ad_rel_total_q  <= (lk_rel1_valid ? {1'b0, lk_rel1_cells} : {K_W{1'b0}}) +
+      for (rq = 0; rq < NQ; rq = rq + 1) begin
+        ad_rel_hit1_q[rq] <= lk_rel1_valid && (lk_rel1_qid == rq[KP_QID_W-1:0]);
+        ad_rel_hit0_q[rq] <= lk_rel0_valid && (lk_rel0_qid == rq[KP_QID_W-1:0]) &&
+            !(lk_rel1_valid && (lk_rel1_qid == rq[KP_QID_W-1:0]));
+        ad_rel_count_q[rq*K_W+:K_W] <=
+            ((lk_rel1_valid && (lk_rel1_qid == rq[KP_QID_W-1:0])) ? {1'b0, lk_rel1_cells} : {K_W{1'b0}}) +
+            {{(K_W - 1) {1'b0}}, lk_rel0_valid && (lk_rel0_qid == rq[KP_QID_W-1:0])};
+      end
+      ad_rel_total_q <= (lk_rel1_valid ? {1'b0, lk_rel1_cells} : {K_W{1'b0}}) +
           {{(K_W - 1) {1'b0}}, lk_rel0_valid};
     end
   end
 
   // release of the selected queue in this cycle, split from its own counters
-  // the takes of the selected queue are summed from the queue itself
+  // the takes of the selected queue are summed from the queue itself, and
+  // its released floor count is read by the checker only
   // verilator lint_off UNUSEDSIGNAL
   wire [REL_W-1:0] ad_rel_sel_s2 = release_split(ad_fu_s2, ad_su_s2, ad_hu_s2, ad_ksel_s2);
-  // verilator lint_on UNUSEDSIGNAL
   wire [CNT_W-1:0] ad_fu_rel_sel = ad_rel_sel_s2[0+:CNT_W];
+  // verilator lint_on UNUSEDSIGNAL
   wire [CNT_W-1:0] ad_su_rel_sel = ad_rel_sel_s2[CNT_W+:CNT_W];
   wire [CNT_W-1:0] ad_hu_rel_sel = ad_rel_sel_s2[2*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] ad_occ_rel_sel = ad_occ_s2 - {{(CNT_W - K_W) {1'b0}}, ad_ksel_s2};
+  wire ad_h_short_sel = ad_rel_sel_s2[REL_W-2];
+  wire ad_hs_short_sel = ad_rel_sel_s2[REL_W-1];
+  wire [CNT_W-1:0] ad_ksel_w = {{(CNT_W - K_W) {1'b0}}, ad_ksel_s2};
 
   // cap, against the room left for this charge
   wire [WIDE_W-1:0] ad_cap_sum_s2 = {2'b00, ad_charged_total} + {2'b00, lk_held_cells};
@@ -314,41 +408,29 @@ module kp_admit (
   // floor part: r = n when the floor is full, else max(fu + n - floor, 0),
   // formed in stage 1 from both candidates of the floor count
   wire [SPLIT_W-1:0] ad_split_s2 = ad_byp_floor_s2 ? ad_split_byp_s2 : ad_split_pre_s2;
-  wire [N_W-1:0] ad_f_s2 = ad_split_s2[N_W+:N_W];
-  wire [N_W-1:0] ad_r_s2 = ad_split_s2[N_W-1:0];
+  wire [N_W-1:0] ad_r_s2 = ad_split_s2;
+  wire [N_W-1:0] ad_r_pre_s2 = ad_split_pre_s2;
+  wire [N_W-1:0] ad_r_byp_s2 = ad_split_byp_s2;
   wire ad_r_zero_s2 = (ad_r_s2 == {N_W{1'b0}});
 
   // shared pool with the dynamic threshold
-  // threshold key of the queue's shared count, formed in stage 1
-  wire [KEY_W:0] ad_key_s2 = ad_byp_shared_s2 ? ad_key_byp_s2 : ad_key_pre_s2;
-  wire [KEY_W-1:0] ad_su_key_s2 = ad_key_s2[KEY_W-1:0];
-  wire ad_su_full_s2 = ad_key_s2[KEY_W];
+  // The check is made for both candidates and the forward select comes
+  // last, so the select and its fan-out stay off the carry chain of the loop
+  // through the shared total.
+  wire ad_shared_ok_pre_s2 = shared_check(ad_shared_total, cs_shared_pool, ad_r_pre_s2, ad_key_pre_s2);
+  wire ad_shared_ok_byp_s2 = shared_check(ad_shared_total, cs_shared_pool, ad_r_byp_s2, ad_key_byp_s2);
+  wire ad_shared_ok_s2 = ad_byp_any_s2 ? ad_shared_ok_byp_s2 : ad_shared_ok_pre_s2;
 
-  // Against free = max(pool - shared_total, 0), key < free is
-  // key + total - pool < 0 and r <= free (r > 0) is r + total - pool - 1 < 0.
-  // Each is the sign of one carry-save sum, so the loop through the shared
-  // total holds a single carry chain.
-  wire [SUM_W-1:0] ad_total_wide_s2 = {{(SUM_W - CNT_W) {1'b0}}, ad_shared_total};
-  wire [SUM_W-1:0] ad_pool_inv_s2 = ~{{(SUM_W - CNT_W) {1'b0}}, cs_shared_pool};
-  wire [SUM_W-1:0] ad_key_wide_s2 = {{(SUM_W - KEY_W) {1'b0}}, ad_su_key_s2};
-  wire [SUM_W-1:0] ad_r_wide_s2 = {{(SUM_W - N_W) {1'b0}}, ad_r_s2};
-  wire [SUM_W-1:0] ad_key_half_s2 = ad_key_wide_s2 ^ ad_total_wide_s2 ^ ad_pool_inv_s2;
-  wire [SUM_W-2:0] ad_key_carry_s2 = (ad_key_wide_s2[SUM_W-2:0] & ad_total_wide_s2[SUM_W-2:0]) |
-      (ad_key_wide_s2[SUM_W-2:0] & ad_pool_inv_s2[SUM_W-2:0]) |
-      (ad_total_wide_s2[SUM_W-2:0] & ad_pool_inv_s2[SUM_W-2:0]);
-  wire [SUM_W-1:0] ad_key_sum_s2 = ad_key_half_s2 + {ad_key_carry_s2, 1'b1};
-  wire [SUM_W-1:0] ad_r_half_s2 = ad_r_wide_s2 ^ ad_total_wide_s2 ^ ad_pool_inv_s2;
-  wire [SUM_W-2:0] ad_r_carry_s2 = (ad_r_wide_s2[SUM_W-2:0] & ad_total_wide_s2[SUM_W-2:0]) |
-      (ad_r_wide_s2[SUM_W-2:0] & ad_pool_inv_s2[SUM_W-2:0]) |
-      (ad_total_wide_s2[SUM_W-2:0] & ad_pool_inv_s2[SUM_W-2:0]);
-  wire [SUM_W-1:0] ad_r_sum_s2 = ad_r_half_s2 + {ad_r_carry_s2, 1'b0};
-  wire ad_below_thr_s2 = !ad_su_full_s2 && ad_key_sum_s2[SUM_W-1];
-  wire ad_shared_ok_s2 = ad_r_zero_s2 || (ad_r_sum_s2[SUM_W-1] && ad_below_thr_s2);
-
-  // headroom, against the room left in the port
-  wire [CNT_W:0] ad_hdrm_room_s2 = {1'b0, ad_headroom_s2} - {1'b0, ad_hpu_s2};
-  wire ad_hdrm_ok_s2 = !ad_hdrm_room_s2[CNT_W] &&
-      ({{(CNT_W - N_W) {1'b0}}, ad_r_s2} <= ad_hdrm_room_s2[CNT_W-1:0]);
+  // headroom, against the room left in the port, for the same candidates
+  wire [CNT_W:0] ad_room_pre_s2 = {1'b0, ad_headroom_s2} - {1'b0, ad_hpu_pre_s2};
+  wire [CNT_W:0] ad_room_byp_s2 = {1'b0, ad_headroom_s2} - {1'b0, ad_hpu_byp_s2};
+  wire ad_hdrm_pre_s2 = !ad_room_pre_s2[CNT_W] &&
+      ({{(CNT_W - N_W) {1'b0}}, ad_r_pre_s2} <= ad_room_pre_s2[CNT_W-1:0]);
+  wire ad_hdrm_port_s2 = !ad_room_byp_s2[CNT_W] &&
+      ({{(CNT_W - N_W) {1'b0}}, ad_r_pre_s2} <= ad_room_byp_s2[CNT_W-1:0]);
+  wire ad_hdrm_byp_s2 = !ad_room_byp_s2[CNT_W] &&
+      ({{(CNT_W - N_W) {1'b0}}, ad_r_byp_s2} <= ad_room_byp_s2[CNT_W-1:0]);
+  wire ad_hdrm_ok_s2 = ad_byp_any_s2 ? ad_hdrm_byp_s2 : ad_byp_port_s2 ? ad_hdrm_port_s2 : ad_hdrm_pre_s2;
 
   wire ad_qp_over_s2 = qc_qp_over_s2;
 
@@ -401,24 +483,35 @@ module kp_admit (
   wire ad_charge_shared = ad_charge_s2 && !ad_to_hdrm;
   wire ad_charge_hdrm = ad_charge_s2 && ad_to_hdrm;
 
+  // The shared total takes its own copy of the shared charge, to keep the
+  // fan-out of the decision off its loop.
+  wire ad_st_early_ok = qc_he_valid_s2 && !(ad_roce_s2 && !qc_known_s2) && !ad_dropmode_s2 &&
+      !ad_cap_fail_s2 && !(ad_qp_over_s2 && !ad_lossless_s2) && !(ad_lossless_s2 && ad_xoff_s2);
+  wire ad_st_shared_ok = ad_byp_any_s2 ? ad_shared_ok_byp_s2 : ad_shared_ok_pre_s2;
+  wire ad_st_charge = ad_st_early_ok && ad_st_shared_ok;
+
   wire [K_W-1:0] ad_rel_h1[0:NQ-1];
   wire [K_W-1:0] ad_rel_s1[0:NQ-1];
   wire ad_rel_h0[0:NQ-1];
   wire ad_rel_s0[0:NQ-1];
 
-  // charged values of the selected queue, from its released values
-  wire [CNT_W-1:0] ad_fu_chg = ad_fu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_f_s2};
-  wire [CNT_W-1:0] ad_su_chg = ad_su_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
-  wire [CNT_W-1:0] ad_hu_chg = ad_hu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
-  wire [CNT_W-1:0] ad_occ_chg = ad_occ_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
+  // charged values of the selected queue, each candidate in one sum and
+  // picked by how far the release reaches
+  wire [CNT_W-1:0] ad_n_w = {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
+  wire [CNT_W-1:0] ad_r_w = {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+  wire [CNT_W-1:0] ad_fu_chg = ad_hs_short_sel ?
+      ad_fu_s2 + ad_hu_s2 + ad_su_s2 + ad_n_w - ad_r_w - ad_ksel_w : ad_fu_s2 + ad_n_w - ad_r_w;
+  wire [CNT_W-1:0] ad_su_chg = !ad_h_short_sel ? ad_su_s2 + ad_r_w :
+      ad_hs_short_sel ? ad_r_w : ad_hu_s2 + ad_su_s2 + ad_r_w - ad_ksel_w;
+  wire [CNT_W-1:0] ad_hu_chg = ad_h_short_sel ? ad_r_w : ad_hu_s2 + ad_r_w - ad_ksel_w;
+  wire [CNT_W-1:0] ad_occ_chg = ad_occ_s2 + {{(CNT_W - N_W) {1'b0}}, ad_n_s2} - ad_ksel_w;
 
   genvar q;
   generate
     for (q = 0; q < NQ; q = q + 1) begin : g_queue
-      wire hit0 = ad_rel0_valid_q && (ad_rel0_qid_q == q);
-      wire hit1 = ad_rel1_valid_q && (ad_rel1_qid_q == q);
-      wire [K_W-1:0] count = hit1 ? (hit0 ? ad_rel1_plus_q : {1'b0, ad_rel1_cells_q}) :
-          {{(K_W - 1) {1'b0}}, hit0};
+      wire hit0 = ad_rel_hit0_q[q];
+      wire hit1 = ad_rel_hit1_q[q];
+      wire [K_W-1:0] count = ad_rel_count_q[q*K_W+:K_W];
       wire mine = (ad_qid_s2 == q);
       reg [CNT_W-1:0] fu;
       reg [CNT_W-1:0] su;
@@ -426,21 +519,23 @@ module kp_admit (
       reg [CNT_W-1:0] occ;
       wire hu_nz = |hu;
 
+      // verilator lint_off UNUSEDSIGNAL
       wire [REL_W-1:0] split = release_split(fu, su, hu, count);
+      // verilator lint_on UNUSEDSIGNAL
       wire [CNT_W-1:0] fu_rel = split[0+:CNT_W];
       wire [CNT_W-1:0] su_rel = split[CNT_W+:CNT_W];
       wire [CNT_W-1:0] hu_rel = split[2*CNT_W+:CNT_W];
       wire [K_W-1:0] take_h = split[3*CNT_W+:K_W];
       wire [K_W-1:0] take_s = split[3*CNT_W+K_W+:K_W];
       wire [CNT_W-1:0] occ_rel = occ - {{(CNT_W - K_W) {1'b0}}, count};
-      wire touch = hit0 || hit1 || (mine && ad_charge_s2);
+      wire touch = (count != {K_W{1'b0}}) || (mine && ad_charge_s2);
       wire gclk;
 
       // the counted release and a lone single release are summed apart
       assign ad_rel_h1[q] = hit1 ? take_h : {K_W{1'b0}};
       assign ad_rel_s1[q] = hit1 ? take_s : {K_W{1'b0}};
-      assign ad_rel_h0[q] = hit0 && !hit1 && take_h[0];
-      assign ad_rel_s0[q] = hit0 && !hit1 && take_s[0];
+      assign ad_rel_h0[q] = hit0 && take_h[0];
+      assign ad_rel_s0[q] = hit0 && take_s[0];
       assign ad_fu_rel[q*CNT_W+:CNT_W] = fu_rel;
       assign ad_su_rel[q*CNT_W+:CNT_W] = su_rel;
       assign ad_hu_rel[q*CNT_W+:CNT_W] = hu_rel;
@@ -507,7 +602,8 @@ module kp_admit (
       reg [CNT_W-1:0] hpu;
       wire [CNT_W-1:0] hpu_rel = hpu - {{(CNT_W - K_W) {1'b0}}, ad_rel_hdrm1_port[pt]} -
           {{(CNT_W - 1) {1'b0}}, ad_rel_hdrm0_port[pt]};
-      wire [CNT_W-1:0] hpu_chg = hpu_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+      wire [CNT_W-1:0] hpu_chg = hpu + ad_r_w - {{(CNT_W - K_W) {1'b0}}, ad_rel_hdrm1_port[pt]} -
+          {{(CNT_W - 1) {1'b0}}, ad_rel_hdrm0_port[pt]};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -522,18 +618,24 @@ module kp_admit (
     end
   endgenerate
 
-  wire [CNT_W-1:0] ad_st_rel = ad_shared_total - {{(CNT_W - K_W) {1'b0}}, ad_rel_shared1} -
-      {{(CNT_W - 1) {1'b0}}, ad_rel_shared0};
-  wire [CNT_W-1:0] ad_st_chg = ad_st_rel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+  wire [CNT_W-1:0] ad_st_less1 = {{(CNT_W - K_W) {1'b0}}, ad_rel_shared1};
+  wire [CNT_W-1:0] ad_st_less0 = {{(CNT_W - 1) {1'b0}}, ad_rel_shared0};
+  wire [CNT_W-1:0] ad_st_rel = ad_shared_total - ad_st_less1 - ad_st_less0;
+  wire [CNT_W-1:0] ad_st_chg_pre = ad_shared_total + {{(CNT_W - N_W) {1'b0}}, ad_r_pre_s2} -
+      ad_st_less1 - ad_st_less0;
+  wire [CNT_W-1:0] ad_st_chg_byp = ad_shared_total + {{(CNT_W - N_W) {1'b0}}, ad_r_byp_s2} -
+      ad_st_less1 - ad_st_less0;
+  wire [CNT_W-1:0] ad_st_chg = ad_byp_any_s2 ? ad_st_chg_byp : ad_st_chg_pre;
   wire [CNT_W-1:0] ad_ct_rel = ad_charged_total - {{(CNT_W - K_W) {1'b0}}, ad_rel_total_q};
-  wire [CNT_W-1:0] ad_ct_chg = ad_ct_rel + {{(CNT_W - N_W) {1'b0}}, ad_n_s2};
+  wire [CNT_W-1:0] ad_ct_chg = ad_charged_total + {{(CNT_W - N_W) {1'b0}}, ad_n_s2} -
+      {{(CNT_W - K_W) {1'b0}}, ad_rel_total_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ad_shared_total  <= {CNT_W{1'b0}};
       ad_charged_total <= {CNT_W{1'b0}};
     end else begin
-      ad_shared_total  <= ad_charge_shared ? ad_st_chg : ad_st_rel;
+      ad_shared_total  <= ad_st_charge ? ad_st_chg : ad_st_rel;
       ad_charged_total <= ad_charge_s2 ? ad_ct_chg : ad_ct_rel;
     end
   end
@@ -564,13 +666,33 @@ module kp_admit (
 
   wire [CNT_W-1:0] ad_hpu_rel_sel = ad_hpu_s2 - {{(CNT_W - K_W) {1'b0}}, ad_rel_hdrm1_sel} -
       {{(CNT_W - 1) {1'b0}}, ad_rel_hdrm0_sel};
-  wire [CNT_W-1:0] ad_hpu_chg_sel = ad_hpu_rel_sel + {{(CNT_W - N_W) {1'b0}}, ad_r_s2};
+  wire [CNT_W-1:0] ad_hpu_chg_sel = ad_hpu_s2 + ad_r_w - {{(CNT_W - K_W) {1'b0}}, ad_rel_hdrm1_sel} -
+      {{(CNT_W - 1) {1'b0}}, ad_rel_hdrm0_sel};
 
-  wire [CNT_W+1:0] ad_n_less_floor_s1 = {{(CNT_W + 2 - N_W) {1'b0}}, ad_n_s1} - {2'b00, ad_floor_s1};
+  // the floor split of the stage 1 queue, from its counters and this cycle's
+  // release, or from the stage 2 queue's when that charges the same queue
   wire [SPLIT_W-1:0] ad_split_pre_s1 = floor_split(
-      ad_fu_rel[ad_sel_s1*CNT_W+:CNT_W], ad_floor_s1, ad_n_less_floor_s1, ad_n_s1
+      ad_floor_used[ad_sel_s1*CNT_W+:CNT_W],
+      ad_shared_used[ad_sel_s1*CNT_W+:CNT_W],
+      ad_hdrm_used[ad_sel_s1*CNT_W+:CNT_W],
+      ad_rel_count_q[ad_sel_s1*K_W+:K_W],
+      {N_W{1'b0}},
+      {N_W{1'b0}},
+      ad_floor_s1,
+      ad_n_s1
   );
-  wire [SPLIT_W-1:0] ad_split_byp_s1 = floor_split(ad_fu_chg, ad_floor_s1, ad_n_less_floor_s1, ad_n_s1);
+  // Both sources of the stage 2 counters are split and the forward select
+  // comes last, so its fan-out stays off this carry chain. The select is an
+  // AND-OR rather than a multiplexer because synthesis shares the two adders
+  // behind a multiplexer and puts the select back in front of them.
+  wire [SPLIT_W-1:0] ad_split_fwd_pre_s1 = floor_split(
+      ad_fu_pre_s2, ad_su_pre_s2, ad_hu_pre_s2, ad_ksel_s2, ad_n_s2, ad_r_pre_s2, ad_floor_s1, ad_n_s1
+  );
+  wire [SPLIT_W-1:0] ad_split_fwd_byp_s1 = floor_split(
+      ad_fu_byp_s2, ad_su_byp_s2, ad_hu_byp_s2, ad_ksel_s2, ad_n_s2, ad_r_byp_s2, ad_floor_s1, ad_n_s1
+  );
+  wire [SPLIT_W-1:0] ad_split_byp_s1 = ({SPLIT_W{ad_byp_any_s2}} & ad_split_fwd_byp_s1) |
+      ({SPLIT_W{!ad_byp_any_s2}} & ad_split_fwd_pre_s1);
 
   wire [KP_ALPHA_W-1:0] ad_alpha_s1 = cs_alpha[ad_sel_s1*KP_ALPHA_W+:KP_ALPHA_W];
   wire [KEY_W:0] ad_key_pre_s1 = shared_key(ad_su_rel[ad_sel_s1*CNT_W+:CNT_W], ad_alpha_s1);
@@ -601,7 +723,10 @@ module kp_admit (
     ad_hpu_byp_s2 <= ad_charge_hdrm ? ad_hpu_chg_sel : ad_hpu_rel_sel;
   end
 
-  // the forward select is kept once per counter to limit each one's fan-out
+  // Each counter has its own forward select, set only when the charge
+  // changes that counter. A counter the charge leaves alone has its stage 1
+  // value right, and the selects differ, so synthesis keeps them apart and
+  // each has a small fan-out.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ad_byp_floor_s2  <= 1'b0;
@@ -610,11 +735,11 @@ module kp_admit (
       ad_byp_occ_s2    <= 1'b0;
       ad_byp_port_s2   <= 1'b0;
     end else begin
-      ad_byp_floor_s2  <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
-      ad_byp_shared_s2 <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
-      ad_byp_hdrm_s2   <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
+      ad_byp_floor_s2  <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1) && (ad_r_s2 != ad_n_s2);
+      ad_byp_shared_s2 <= ad_charge_shared && (ad_sel_s2 == ad_sel_s1);
+      ad_byp_hdrm_s2   <= ad_charge_hdrm && (ad_sel_s2 == ad_sel_s1);
       ad_byp_occ_s2    <= ad_charge_s2 && (ad_sel_s2 == ad_sel_s1);
-      ad_byp_port_s2   <= ad_charge_s2 && (ad_port_s2 == ad_port_s1);
+      ad_byp_port_s2   <= ad_charge_hdrm && (ad_port_s2 == ad_port_s1);
     end
   end
 
