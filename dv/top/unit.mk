@@ -32,8 +32,8 @@ $(foreach test,$(KP4_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
 RATE_TOP_TESTS := rate
 KP4_RATE_TOP_TESTS := kp4_rate
 
-# Line rate over every frame length, and the same mix above it, on Verilator only: the paced MAC
-# driver steps every port in Python each cycle, and each of these runs takes two to three minutes.
+# Line rate over every frame length, and the same mix above it, run on Verilator only, because the
+# paced MAC driver steps every port in Python each cycle and each run takes about four minutes there
 RATE_TOP_TESTS_VERILATOR := rate_sweep rate_overload
 KP4_RATE_TOP_TESTS_VERILATOR := kp4_rate_sweep
 
@@ -52,7 +52,7 @@ $(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_
 $(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_RATE_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
 
-# above line rate on four ports, on Verilator only for the reason above; the ingress accumulator
+# above line rate on four ports, on Verilator only for the same reason; the ingress accumulator
 # fills, so its overflow checker is turned off
 TESTS += top_kp4_rate_overload
 top_kp4_rate_overload.TOP := kp_top
