@@ -670,7 +670,9 @@ module kp_qpctx (
   assign qc_gen_s3 = qc_entry_s3[KP_QE_GEN_LSB+:KP_QP_GEN_W];
   assign qc_qprio_s3 = qc_qprio_s3_q;
 
-  assign qc_busy = qc_init_active || !qc_hq_empty || qc_valid_s1 || qc_valid_s2 || qc_valid_s3 ||
-      qc_valid_s4;
+  // a sweep step is background work and never holds off a Q-Channel stop
+  assign qc_busy = qc_init_active || !qc_hq_empty || (qc_valid_s1 && (qc_op_s1 != OP_SWEEP)) ||
+      (qc_valid_s2 && (qc_op_s2 != OP_SWEEP)) || (qc_valid_s3 && (qc_op_s3 != OP_SWEEP)) ||
+      (qc_valid_s4 && (qc_op_s4 != OP_SWEEP));
 
 endmodule
