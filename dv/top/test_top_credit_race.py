@@ -6,6 +6,21 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from kpenv import KpEnv, packets, watchdog
 
 QPN = 0x000901
+# 100 Gb/s at 333 MHz, and a 64-byte frame with preamble, SFD and gap
+WIRE_BYTES_PER_CYCLE = 37.5
+FRAME_WIRE_BYTES = 84
+
+
+def line_rate_pauses():
+    """Pauses the MAC so that one-beat frames arrive at 100 Gb/s, not one every cycle."""
+    credit = FRAME_WIRE_BYTES
+    while True:
+        credit = min(credit + WIRE_BYTES_PER_CYCLE, FRAME_WIRE_BYTES + WIRE_BYTES_PER_CYCLE)
+        if credit >= FRAME_WIRE_BYTES:
+            credit -= FRAME_WIRE_BYTES
+            yield False
+        else:
+            yield True
 
 
 async def interleaved_credits(env, rng, state):
@@ -47,6 +62,7 @@ async def line_rate_credit_interleave(dut):
 
     async def body():
         await env.bring_up(qpns=[QPN])
+        env.mac.set_pause_generator(line_rate_pauses())
         env.credit_hold = True
         state = {"run": True, "offset": (1, 4), "returns": 0, "wait_cycles": 0}
         task = cocotb.start_soon(interleaved_credits(env, rng, state))
