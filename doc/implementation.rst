@@ -59,10 +59,10 @@ the asynchronous resets, whose tree is built in layout.
 Run                Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                                     (ps)      (ps)       WNS (ps)  TNS (ps)
 =================  =======  =========  ===========  ========  =========  ========  ========
-KP1                157,071  43,504     573,674      65        711        -30       -331
-KP4                268,068  74,544     591,927      69        663        45        0
-Admission, KP1     11,330   2,056      10,499       77        505        -78       -319
-Admission, KP4     21,138   3,619      11,955       161       540        208       0
+KP1                146,920  44,357     573,552      37        628        -94       -176
+KP4                239,555  75,349     590,400      12        598        -106      -1,595
+Admission, KP1     16,080   2,897      11,176       463       825        358       0
+Admission, KP4     30,696   4,722      13,253       67        519        -111      -636
 =================  =======  =========  ===========  ========  =========  ========  ========
 
 Each row was measured by its own target: ``make synth-kp1``, ``make synth-kp4``,
@@ -70,13 +70,13 @@ Each row was measured by its own target: ``make synth-kp1``, ``make synth-kp4``,
 ``build/synth/summary.txt`` was written from the four runs by the summary script
 that ``make synth`` calls. The ``fakeram7_2048x39`` and
 ``fakeregfile_128x64`` macros take most of the area. Setup counts as met only
-where the estimate and the fan-out figure both meet the clock. KP4 meets both.
-KP1 meets the estimate and misses the fan-out figure by 30 ps on one path of
-the free lists, given below. The estimate keeps little margin because the tool
-spends spare time on area. Paths within about 200 ps of the clock moved by up
-to that much between runs on nearly the same RTL (the
-checksum stage of ``u_icrc``, whose RTL did not change, was between -86 ps and
-187 ps), so a figure near zero can change sign on an unrelated edit.
+where the estimate and the fan-out figure both meet the clock. Every run meets
+the estimate, and only the admission pipeline of KP1 alone also meets the
+fan-out figure. The estimate keeps little margin because the tool spends spare
+time on area. Paths within about 200 ps of the clock moved by up to that much
+between runs on nearly the same RTL (the checksum stage of ``u_icrc``, whose RTL
+did not change, was between -94 ps and 187 ps), so a figure near zero can
+change sign on an unrelated edit.
 
 Units
 =====
@@ -89,28 +89,34 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_link         11 of 16,933     -30       0 of 33,092      88
-u_icrc         0 of 2,734       133       0 of 3,945       187
-u_admission    0 of 5,232       183       0 of 8,381       45
-u_sched        0 of 3,242       250       0 of 3,282       369
-u_csr_pm       0 of 8,535       289       0 of 26,018      300
-u_ingress      0 of 2,227       1,360     0 of 5,771       390
-u_pfc          0 of 461         1,109     0 of 1,834       630
-u_parser       0 of 1,261       1,232     0 of 2,026       754
-u_buf          0 of 21,524      1,134     0 of 21,568      1,442
-Output ports   0 of 935         1,571     0 of 1,289       1,477
+u_icrc         3 of 2,734       -94       0 of 3,945       122
+u_admission    0 of 6,177       178       18 of 9,899      -106
+u_link         0 of 16,841      55        21 of 32,660     -28
+u_sched        0 of 3,245       246       0 of 3,285       297
+u_csr_pm       0 of 8,873       282       0 of 26,366      289
+u_ingress      0 of 2,227       1,220     0 of 5,771       459
+u_pfc          0 of 461         1,021     0 of 1,834       550
+u_parser       0 of 1,261       1,297     0 of 2,026       953
+u_buf          0 of 21,532      970       0 of 21,576      1,078
+Output ports   0 of 935         1,630     0 of 1,289       1,436
 =============  ===============  ========  ===============  ========
 
-The failing path of the whole builds follows. Depth counts the cells between the launching
-register and the endpoint, and names are within the unit's instance.
+The failing paths of the whole builds follow. Depth counts the cells between
+the launching register and the endpoint, and names are within the unit's
+instance unless they start with another unit.
 
-=============  =====  ======  =================================  ===================================  ==========================================
-Unit           Build  Slack   Start                              End                                  Logic
+=============  =====  ======  =========================================  =======================================  ==========================================
+Unit           Build  Slack   Start                                      End                                      Logic
                       (ps)
-=============  =====  ======  =================================  ===================================  ==========================================
-u_link         KP1    -30     ``u_buf.u_sleep.bf_sleep_q[0]``    ``g_bank[0].u_free.push_q[2]``       Depth 32. The sleep state of a bank
-                                                                                                      selects the free list's push slots.
-=============  =====  ======  =================================  ===================================  ==========================================
+=============  =====  ======  =========================================  =======================================  ==========================================
+u_icrc         KP1    -94     ``ic_fields_s1[30]``                       ``u_csum.ic_sum4_s2[106]``               Depth 49. The IPv4 header checksum's
+                                                                                                                  first adder stage (21 full adders).
+u_admission    KP4    -106    ``u_qpctx.qc_he_s1[0]``                    ``u_admit.ad_split_byp_s2[7]``           The stage-1 queue number selects the
+                                                                                                                  counters for the floor split of the
+                                                                                                                  charge with the release bypass.
+u_link         KP4    -28     ``u_sched.u_arb.sc_last_valid_q``          ``u_queue.g_queue[27].head_q[11]``       Depth 35. The dequeue pick into a
+                                                                                                                  queue's head register (fan-out 110).
+=============  =====  ======  =========================================  =======================================  ==========================================
 
 The ten worst paths of each unit, with every cell, are in
 ``build/synth/<run>/units/``.
@@ -157,12 +163,14 @@ the unit and top-level tests only.
 Admission pipeline
 ==================
 
-Alone, the admission pipeline meets the clock by the estimate (77 ps in KP1
-and 161 ps in KP4). By the fan-out figure KP4 meets it (208 ps) and KP1 misses
-it by 78 ps, on the path from the bypass flag of the counters selected a cycle
-early, ``u_admit.ad_byp_floor_s2``, to ``u_admit.ad_hpu_byp_s2``. In the whole
-KP1 design the admission pipeline meets the clock (183 ps). The ECN stage keeps
-494 ps in KP1 and 504 ps in KP4 when the pipeline is built alone.
+Alone, the admission pipeline meets the clock by the estimate (463 ps in KP1
+and 67 ps in KP4). By the fan-out figure KP1 meets it (358 ps) and KP4 misses
+it by 111 ps, on the path from the stage-1 queue number into the floor split of
+the charge, ``u_admit.ad_split_byp_s2``, which forms the split for both bypass
+sources of the counters selected a cycle early. The counted release, which
+reaches the same split, made this path longer, and one round of fixes took it
+from -171 ps to a pass on its own branch before the merge with the ECN and
+clock-gating changes.
 
 Clock gating
 ============
@@ -181,16 +189,15 @@ netlists of ``make synth-kp1`` and ``make synth-kp4``.
 =====  =====  ===========  ===================  ==========
 Build  Gates  Gated bits   Free-running bits    Free share
 =====  =====  ===========  ===================  ==========
-KP1    338    39,500       3,917                9.0%
-KP4    902    69,142       5,319                7.1%
+KP1    360    40,125       4,232                9.5%
+KP4    924    69,806       5,543                7.4%
 =====  =====  ===========  ===================  ==========
 
 The figures were read from the netlists of ``make synth-kp1`` and ``make
 synth-kp4``. The holding registers of the RAM wrappers are clocked only in the
 cycle after a read, and every entry of ``kp_fifo`` only in the cycle it is
 written. Most of the remaining free-running bits are pointers, counters and
-valid flags. The figures under Results and Units were measured before these
-registers were gated and have not been measured again since.
+valid flags.
 
 The monitor, ``u_cg_monitor`` in ``kp_top``, adds the total register bits and
 the bits whose gate is off in every cycle, so a test takes the gated share of
@@ -220,7 +227,7 @@ Checks
 
 Synthesis refuses a combinational loop, and all four runs completed. The only
 latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
-``kp_clock_gate`` (338 in KP1 and 902 in KP4, from ``make synth-kp1`` and
+``kp_clock_gate`` (360 in KP1 and 924 in KP4, from ``make synth-kp1`` and
 ``make synth-kp4``), and ``make synth`` fails on any other.
 
 Not run
