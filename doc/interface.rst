@@ -482,7 +482,9 @@ either judgement is true or the QP limit forced it. Marked frames are counted in
 
 The CE rewrite sets both ECN bits. For IPv4 the header checksum is updated
 incrementally in ones' complement arithmetic, ``HC' = ~(~HC + ~m + m')`` over
-the 16-bit word that holds the TOS, and a result of 0xFFFF is kept as it is.
+the 16-bit word that holds the TOS. The ones' complement sum wraps to 0xFFFF
+when the old checksum is exactly the ECN step, and the rewritten checksum is
+then 0x0000, which is delivered as it is.
 For IPv6 the traffic class is rewritten and there is no checksum.
 
 An admitted RoCEv2 frame of a known QP that is marked, or that arrived with CE,
