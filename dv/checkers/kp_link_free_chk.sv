@@ -85,8 +85,11 @@ module kp_link_free_chk #(
   a_read_below_top :
   assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |-> 32'(stack_count_q) < ROWS);
 
+  // the error injection tests corrupt stored words on purpose and turn this check off
+`ifndef KP_CHK_ALLOW_PARITY
   a_no_parity_err :
   assert property (@(posedge clk) disable iff (!rst_n) !fl_parity_err);
+`endif
 
   a_head_bound :
   assert property (@(posedge clk) disable iff (!rst_n) head_count_q <= 2'd2);

@@ -59,6 +59,10 @@ $(foreach test,$(BOTH_BUILD_TESTS),$(eval top_kp4_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(BOTH_BUILD_TESTS),$(eval top_kp4_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(BOTH_BUILD_TESTS),$(eval top_kp4_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(BOTH_BUILD_TESTS),$(eval top_kp4_$(test).SIGNOFF := yes))
+
+# parity errors are injected into the pointer memories on purpose
+top_ecc.DEFINES := KP_CHK_ALLOW_PARITY
+top_kp4_ecc.DEFINES := KP_CHK_ALLOW_PARITY
 # line rate with short frames on both builds
 RATE_TOP_TESTS := rate
 KP4_RATE_TOP_TESTS := kp4_rate
