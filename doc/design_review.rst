@@ -248,3 +248,33 @@ except where the last column says otherwise.
        ``counted_release_meets_charge``), ``qpctx_kp1`` and ``qpctx_kp4``
        (``release_rollback_and_charge_meet``), and ``link_kp1``,
        ``link_kp4`` and ``link_kp1_full``, which check every counted release.
+   * - D-5
+     - The ageing sweep's steps in the QP pipeline counted as activity, so a
+       quiet block denied about half of the Q-Channel stop requests, and an
+       accepted stop could freeze a sweep step and hold ``qactive`` high with
+       the clock stopped.
+     - high
+     - A sweep step no longer counts toward the QP pipeline's busy.
+     - Top-level tests ``top_qchannel`` and ``top_kp4_qchannel``.
+   * - D-6
+     - The headroom sizing rule left out the bytes that arrive while the XOFF
+       request is formed, so minimum frames at line rate with a small
+       ``MAX_FRAME`` overflowed headroom sized by the rule.
+     - high
+     - The rule counts the 20 cycles from the crossing to the request.
+     - Top-level test ``top_pfc_corners`` (``headroom_minimum_frames_kp1``).
+   * - D-7
+     - Dequeues run up to two frames ahead of the frame being read, which the
+       specification did not say, so a strict priority frame could leave after
+       lower ones chosen before it arrived.
+     - low
+     - The specification states the bound, and the design keeps it.
+     - Top-level tests ``top_registers`` and ``top_kp4_registers``
+       (``strict_priority_and_zero_quantum``).
+   * - D-8
+     - With a MAC beat every cycle on all four KP4 ports, above the rated
+       25 Gb/s a port, the per-port accumulators overflow, frames are lost
+       without a count and two were misparsed.
+     - medium
+     - Not fixed. The specification names no counter for an ingress overflow.
+     - Top-level test ``top_kp4_rate_overload``, a known issue.
