@@ -32,4 +32,3 @@ dv/checkers/kp_csr_regs_chk.sv
 dv/checkers/kp_csr_power_chk.sv
 dv/checkers/kp_buf_fifo_chk.sv
 dv/checkers/kp_cg_gate_chk.sv
-dv/checkers/kp_cg_monitor.sv

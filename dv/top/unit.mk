@@ -124,6 +124,10 @@ top_kp4_port_gating.SOURCES := rtl/kp4.f
 top_kp4_port_gating.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_port_gating.MODULE := test_top_port_gating
 
+# only the tests that measure power bind the clock-enable monitor and read its gate tables
+CG_MONITOR_TESTS := top_power_load top_bank_sleep top_kp4_power_load top_kp4_bank_sleep top_kp4_port_gating
+$(foreach test,$(CG_MONITOR_TESTS),$(eval $(test).SOURCES += dv/checkers/kp_cg_monitor.sv))
+
 # the load, bank sleep and port gating tests check the monitor in Python every
 # cycle with ports at line rate, which takes minutes, so they run on Verilator only
 top_qchannel.SIGNOFF := yes
