@@ -5,30 +5,22 @@ results.xml, its simulator log (sim.log) and its exit status (rc).
 """
 
 import argparse
+import collections
 import pathlib
 import re
 import sys
 import xml.etree.ElementTree as ElementTree
 
-
-class Outcome:
-    def __init__(self, name, simulator, status, message="", log=None):
-        self.name = name
-        self.simulator = simulator
-        self.status = status
-        self.message = message
-        self.log = log
+Outcome = collections.namedtuple("Outcome", "name simulator status message log", defaults=("", None))
 
 
 def read_known_issues(path, problems):
     known = {}
-    if not path.exists():
-        return known
-    for number, line in enumerate(path.read_text().splitlines(), start=1):
-        text = line.strip()
-        if not text or text.startswith("#"):
+    lines = path.read_text().splitlines() if path.exists() else []
+    for number, line in enumerate(lines, start=1):
+        words = line.split(None, 1)
+        if not words or words[0].startswith("#"):
             continue
-        words = text.split(None, 1)
         if len(words) < 2:
             problems.append(f"{path}:{number}: a known issue needs a name and a reason")
             continue
@@ -39,27 +31,12 @@ def read_known_issues(path, problems):
 
 
 def first_line(text):
-    lines = (text or "").strip().splitlines()
-    return lines[0] if lines else ""
+    return ((text or "").strip().splitlines() or [""])[0]
 
 
-def ended_early(log, ended):
-    if ended:
-        return "not run, the simulation had already ended"
-    if log.exists():
-        for line in log.read_text(errors="replace").splitlines():
-            text = line.strip()
-            if text.startswith(("%Error", "ERROR:")) or "] %Error" in text:
-                return f"the simulation ended early: {text}"
-    return "the simulation ended early"
-
-
-def first_error(path):
-    if path.exists():
-        for line in path.read_text(errors="replace").splitlines():
-            if re.search(r"\berror\b", line, re.IGNORECASE):
-                return line.strip()
-    return ""
+def first_match(path, pattern):
+    lines = path.read_text(errors="replace").splitlines() if path.exists() else []
+    return next((line.strip() for line in lines if re.search(pattern, line.strip())), "")
 
 
 def read_run(spec):
@@ -69,63 +46,59 @@ def read_run(spec):
         raise SystemExit(f"error: cannot parse run {spec!r}, expected TEST:SIMULATOR:FOLDER")
     folder = pathlib.Path(folder)
     log = folder / "sim.log"
-    outcomes = []
 
-    def run_failure(message):
+    def run_failure(message, outcomes=None):
+        outcomes = [] if outcomes is None else outcomes
         outcomes.append(Outcome(test, simulator, "failed", message, log))
         return outcomes
 
-    rc_file = folder / "rc"
-    if not rc_file.exists():
+    if not (folder / "rc").exists():
         return run_failure("the run recorded no exit status")
-    rc = rc_file.read_text().strip()
+    rc = (folder / "rc").read_text().strip()
     if rc == "build":
         model_log = pathlib.Path(first_line(log.read_text()).rsplit(" ", 1)[-1]) if log.exists() else None
-        detail = first_error(model_log) if model_log else ""
+        detail = first_match(model_log, r"(?i)\berror\b") if model_log else ""
         return run_failure(f"the model did not build: {detail or f'see {model_log}'}")
     if rc == "124":
         return run_failure("the run timed out")
-
     results = folder / "results.xml"
     if not results.exists():
-        detail = first_error(log)
+        detail = first_match(log, r"(?i)\berror\b")
         return run_failure(f"no results.xml (exit status {rc}){': ' + detail if detail else ''}")
     try:
         root = ElementTree.parse(results).getroot()
     except ElementTree.ParseError as error:
         return run_failure(f"results.xml cannot be parsed: {error}")
 
+    outcomes = []
     ended = False
     for case in root.iter("testcase"):
         name = f"{test}/{case.get('classname')}.{case.get('name')}"
-        failure = case.find("failure")
+        failure = case.find("failure") if case.find("failure") is not None else case.find("error")
         if failure is None:
-            failure = case.find("error")
-        if failure is not None:
-            message = failure.get("message") or failure.text
-            if failure.get("type") == "SimFailure":
-                message = ended_early(log, ended)
-                ended = True
-            outcomes.append(Outcome(name, simulator, "failed", first_line(message), log))
-        elif case.find("skipped") is not None:
-            outcomes.append(Outcome(name, simulator, "skipped"))
-        else:
-            outcomes.append(Outcome(name, simulator, "passed"))
+            status = "skipped" if case.find("skipped") is not None else "passed"
+            outcomes.append(Outcome(name, simulator, status))
+            continue
+        message = failure.get("message") or failure.text
+        if failure.get("type") == "SimFailure":
+            if ended:
+                message = "not run, the simulation had already ended"
+            else:
+                text = first_match(log, r"^(%Error|ERROR:)|\] %Error")
+                message = f"the simulation ended early{': ' + text if text else ''}"
+            ended = True
+        outcomes.append(Outcome(name, simulator, "failed", first_line(message), log))
 
     if not outcomes:
         return run_failure("the run executed no test")
-    if rc != "0" and not any(outcome.status == "failed" for outcome in outcomes):
-        run_failure(f"the simulator exited with status {rc} although every test passed")
+    if rc != "0" and all(outcome.status != "failed" for outcome in outcomes):
+        run_failure(f"the simulator exited with status {rc} although every test passed", outcomes)
     return outcomes
 
 
 def known_reason(known, name):
-    if name in known:
-        return name
     short = name.split("/", 1)[-1]
-    if short != name and short in known:
-        return short
-    return None
+    return name if name in known else short if short in known else None
 
 
 def main():
@@ -136,43 +109,37 @@ def main():
 
     problems = []
     known = read_known_issues(arguments.known, problems)
-    if not arguments.runs:
-        problems.append("no test run was given")
-
+    problems += [] if arguments.runs else ["no test run was given"]
     outcomes = []
     for spec in arguments.runs:
         run = read_run(spec)
-        outcomes.extend(run)
-        test, simulator = spec.split(":", 2)[:2]
+        outcomes += run
+        test, simulator, folder = spec.split(":", 2)
         cases = [outcome for outcome in run if outcome.name != test]
-        passed = sum(outcome.status == "passed" for outcome in cases)
-        seconds = pathlib.Path(spec.split(":", 2)[2]) / "seconds"
+        seconds = pathlib.Path(folder) / "seconds"
         took = f" in {seconds.read_text().strip()} s" if seconds.exists() else ""
-        print(f"{test} on {simulator}: {passed} of {len(cases)} tests passed{took}")
+        print(f"{test} on {simulator}: {sum(case.status == 'passed' for case in cases)} of {len(cases)} tests passed{took}")
 
-    listed_failures = {}
-    listed_passes = {}
+    listed_failures = collections.defaultdict(list)
+    listed_passes = set()
     failed = 0
     for outcome in outcomes:
         entry = known_reason(known, outcome.name)
-        if outcome.status == "failed":
-            if entry:
-                listed_failures.setdefault(entry, []).append(outcome)
-            else:
-                failed += 1
-                print(f"FAILED  {outcome.name}  [{outcome.simulator}]  {outcome.message}")
-                print(f"        log: {outcome.log}")
+        if outcome.status == "failed" and entry:
+            listed_failures[entry].append(outcome)
+        elif outcome.status == "failed":
+            failed += 1
+            print(f"FAILED  {outcome.name}  [{outcome.simulator}]  {outcome.message}")
+            print(f"        log: {outcome.log}")
         elif outcome.status == "passed" and entry:
-            listed_passes.setdefault(entry, []).append(outcome)
+            listed_passes.add(entry)
 
     for entry, items in sorted(listed_failures.items()):
         for outcome in items:
             print(f"KNOWN   {outcome.name}  [{outcome.simulator}]  {known[entry]}")
     tests = {spec.split(":", 1)[0] for spec in arguments.runs}
     matched = {known_reason(known, outcome.name) for outcome in outcomes}
-    for entry in sorted(known):
-        if entry in listed_failures:
-            continue
+    for entry in sorted(set(known) - set(listed_failures)):
         if entry in listed_passes or entry in tests:
             print(f"LISTED  {entry} is a known issue but passed")
         elif entry not in matched and (entry.split("/", 1)[0] in tests or "/" not in entry):
@@ -180,8 +147,7 @@ def main():
 
     for problem in problems:
         print(f"error: {problem}")
-        failed += 1
-
+    failed += len(problems)
     passed = sum(outcome.status == "passed" for outcome in outcomes)
     skipped = sum(outcome.status == "skipped" for outcome in outcomes)
     print(f"{passed} passed, {failed} failed, {skipped} skipped")
