@@ -15,7 +15,6 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 FIELDS = ["id", "file", "line", "class", "operator", "test", "before", "after", "result"]
-OPERATORS = ["inverted condition", "swapped operand", "off-by-one constant", "dropped term", "stuck enable"]
 COPIED = ["Makefile", "requirements-dv.txt", "rtl", "include", "doc", "dv", "tools"]
 MAX_WAIVED = 2
 
@@ -45,6 +44,7 @@ DEFAULT_TESTS = {
     "rtl/kp_ingress": "ingress_kp1",
     "rtl/kp_parser": "parser_kp1",
     "rtl/lib/kp_fifo.v": "lib_fifo_d4",
+    "rtl/lib/kp_entry_store.v": "lib_fifo_d4",
     "rtl/lib/kp_skid.v": "lib_skid",
     "rtl/lib/kp_secded_enc.v": "lib_secded_enc",
     "rtl/lib/kp_secded_dec.v": "lib_secded_dec",
@@ -78,16 +78,15 @@ def literal_rank(expression, position):
         char = before[index]
         if char in ")]}":
             depth += 1
+        elif char in "([{" and depth:
+            depth -= 1
         elif char in "([{":
-            if depth == 0:
-                if char == "(" and index > 0 and before[index - 1] == "{":
-                    return None
-                if char == "{" and re.search(r"\{\s*$", before[:index]) and re.fullmatch(r"\d+", before[index + 1:].strip()):
-                    return None
-                if char == "[":
-                    return 1 if before[index:].find(":") >= 0 else 2
-            else:
-                depth -= 1
+            if char == "(" and index > 0 and before[index - 1] == "{":
+                return None
+            if char == "{" and re.search(r"\{\s*$", before[:index]) and re.fullmatch(r"\d+", before[index + 1:].strip()):
+                return None
+            if char == "[":
+                return 1 if ":" in before[index:] else 2
     if re.search(r"\{\s*\d*$", before) and expression[position:].lstrip("0123456789").startswith("{"):
         return None
     return 0
@@ -101,8 +100,7 @@ def split_comment(text):
 def balanced_end(text, start):
     """Index just past the operand that starts at start, stopping at a top-level operator."""
     depth = 0
-    index = start
-    while index < len(text):
+    for index in range(start, len(text)):
         char = text[index]
         if char in "([{":
             depth += 1
@@ -112,84 +110,7 @@ def balanced_end(text, start):
             depth -= 1
         elif depth == 0 and (char in ";,?:" or any(text.startswith(op, index) for op in BINARY)):
             return index
-        index += 1
-    return index
-
-
-def if_condition(code):
-    match = re.search(r"\bif \(", code)
-    if not match:
-        return None
-    start = match.end()
-    depth = 1
-    for index in range(start, len(code)):
-        if code[index] == "(":
-            depth += 1
-        elif code[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return start, index
-    return None
-
-
-def assignment(code):
-    match = re.match(r"^(\s*(?:assign\s+|wire\s+(?:\[[^\]]*\]\s*)?)?)([A-Za-z_]\w*(?:\[[^\]]*\])?)\s*(<=|=)\s*", code)
-    if not match or not code.rstrip().endswith(";"):
-        return None
-    return match.group(2), match.group(3), match.end(), code.rstrip().rindex(";")
-
-
-def expression_span(code):
-    condition = if_condition(code)
-    if condition:
-        return condition
-    assigned = assignment(code)
-    if assigned:
-        return assigned[2], assigned[3]
-    return None
-
-
-def is_candidate(code):
-    stripped = code.strip()
-    if not stripped or stripped.startswith(("`", "*", "/*", "input", "output", "parameter", "localparam", "for ", "for(")):
-        return False
-    if re.match(r"^(reg|integer|genvar|module|endmodule|case|default|end|begin)\b", stripped):
-        return False
-    if re.match(r"^\.\w+\(", stripped) or stripped.startswith("wire") and "=" not in stripped:
-        return False
-    span = expression_span(code)
-    if not span:
-        return False
-    expression = code[span[0]:span[1]]
-    # reset values and constant defaults are left out
-    if "rst_n" in code:
-        return False
-    names = re.findall(r"[A-Za-z_]\w*", re.sub(r"\d+'[bdh][0-9a-fA-F_]+", "", expression))
-    return any(not re.fullmatch(r"[A-Z][A-Z0-9_]*", name) for name in names)
-
-
-# the operators; each returns the mutated code or None
-
-def op_inverted(code):
-    condition = if_condition(code)
-    if condition:
-        start, end = condition
-        return code[:start] + "!(" + code[start:end] + ")" + code[end:]
-    span = expression_span(code)
-    if not span:
-        return None
-    start, end = span
-    expression = code[start:end]
-    for old, new in (("==", "!="), ("!=", "==")):
-        if old in expression:
-            return code[:start] + expression.replace(old, new, 1) + code[end:]
-    match = re.search(r"!(?!=)", expression)
-    if match:
-        return code[:start] + expression[:match.start()] + expression[match.end():] + code[end:]
-    question = top_level(expression, "?")
-    if question is not None:
-        return code[:start] + "!(" + expression[:question].rstrip() + ") " + expression[question:] + code[end:]
-    return None
+    return len(text)
 
 
 def top_level(expression, wanted):
@@ -204,108 +125,135 @@ def top_level(expression, wanted):
     return None
 
 
-def op_swapped(code):
-    span = expression_span(code)
-    if not span:
+def if_condition(code):
+    match = re.search(r"\bif \(", code)
+    depth = 1
+    for index in range(match.end() if match else len(code), len(code)):
+        depth += {"(": 1, ")": -1}.get(code[index], 0)
+        if depth == 0:
+            return match.end(), index
+    return None
+
+
+def assignment(code):
+    match = re.match(r"^(\s*(?:assign\s+|wire\s+(?:\[[^\]]*\]\s*)?)?)([A-Za-z_]\w*(?:\[[^\]]*\])?)\s*(<=|=)\s*", code)
+    if not match or not code.rstrip().endswith(";"):
         return None
-    start, end = span
-    expression = code[start:end]
+    return match.group(2), match.group(3), match.end(), code.rstrip().rindex(";")
+
+
+def expression_span(code):
+    assigned = assignment(code)
+    return if_condition(code) or (assigned[2:] if assigned else None)
+
+
+def is_candidate(code):
+    stripped = code.strip()
+    if not stripped or stripped.startswith(("`", "*", "/*", "input", "output", "parameter", "localparam", "for ", "for(")):
+        return False
+    if re.match(r"^(reg|integer|genvar|module|endmodule|case|default|end|begin)\b", stripped):
+        return False
+    if re.match(r"^\.\w+\(", stripped) or stripped.startswith("wire") and "=" not in stripped:
+        return False
+    span = expression_span(code)
+    # reset values and constant defaults are left out
+    if not span or "rst_n" in code:
+        return False
+    names = re.findall(r"[A-Za-z_]\w*", re.sub(r"\d+'[bdh][0-9a-fA-F_]+", "", code[span[0]:span[1]]))
+    return any(not re.fullmatch(r"[A-Z][A-Z0-9_]*", name) for name in names)
+
+
+# The operators change the condition of an if or the right side of an
+# assignment; assigned is None for a condition. Each returns None where it
+# does not apply.
+
+def op_inverted(expression, assigned):
+    if assigned is None:
+        return "!(" + expression + ")"
+    for old, new in (("==", "!="), ("!=", "==")):
+        if old in expression:
+            return expression.replace(old, new, 1)
+    match = re.search(r"!(?!=)", expression)
+    if match:
+        return expression[:match.start()] + expression[match.end():]
     question = top_level(expression, "?")
     if question is not None:
-        colon = top_level(expression[question + 1:], ":")
-        if colon is not None:
-            colon += question + 1
-            first = expression[question + 1:colon].strip()
-            second = expression[colon + 1:].strip()
-            if first != second:
-                swapped = expression[:question + 1] + " " + second + " : " + first
-                return code[:start] + swapped + code[end:]
-    for match in re.finditer(r"([\w.]+(?:\[[^\]]*\])?) (-|<|>) ([\w.']+(?:\[[^\]]*\])?)(?! ?=)", expression):
-        if match.group(1) == match.group(3) or literal_rank(expression, match.start()) != 0:
-            continue
-        swapped = f"{match.group(3)} {match.group(2)} {match.group(1)}"
-        return code[:start] + expression[:match.start()] + swapped + expression[match.end():] + code[end:]
+        return "!(" + expression[:question].rstrip() + ") " + expression[question:]
     return None
 
 
-def op_off_by_one(code):
-    span = expression_span(code)
-    if not span:
-        return None
-    start, end = span
-    expression = code[start:end]
+def op_swapped(expression, assigned):
+    question = top_level(expression, "?")
+    colon = top_level(expression[question + 1:], ":") if question is not None else None
+    if colon is not None:
+        first, second = expression[question + 1:question + 1 + colon].strip(), expression[question + 2 + colon:].strip()
+        if first != second:
+            return expression[:question + 1] + " " + second + " : " + first
+    for match in re.finditer(r"([\w.]+(?:\[[^\]]*\])?) (-|<|>) ([\w.']+(?:\[[^\]]*\])?)(?! ?=)", expression):
+        if match.group(1) != match.group(3) and literal_rank(expression, match.start()) == 0:
+            swapped = f"{match.group(3)} {match.group(2)} {match.group(1)}"
+            return expression[:match.start()] + swapped + expression[match.end():]
+    return None
+
+
+def op_off_by_one(expression, assigned):
     ranked = [(literal_rank(expression, found.start()), found) for found in LITERAL.finditer(expression)]
     ranked = sorted((item for item in ranked if item[0] is not None), key=lambda item: (item[0], item[1].start()))
-    for _, match in ranked:
-        if match.group(4) is not None:
-            value = int(match.group(4))
-            new = str(value + 1)
-        else:
-            width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
-            value = int(digits, {"b": 2, "d": 10, "h": 16}[base])
-            value = value + 1 if value + 1 < (1 << width) else value - 1
-            digits = {"b": format(value, "b"), "d": str(value), "h": format(value, "x")}[base]
-            new = f"{width}'{base}{digits}"
-        return code[:start] + expression[:match.start()] + new + expression[match.end():] + code[end:]
-    return None
-
-
-def op_dropped(code):
-    span = expression_span(code)
-    if not span:
+    if not ranked:
         return None
-    start, end = span
-    expression = code[start:end]
+    match = ranked[0][1]
+    if match.group(4) is not None:
+        new = str(int(match.group(4)) + 1)
+    else:
+        width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
+        value = int(digits, {"b": 2, "d": 10, "h": 16}[base])
+        value = value + 1 if value + 1 < (1 << width) else value - 1
+        new = f"{width}'{base}{format(value, {'b': 'b', 'd': 'd', 'h': 'x'}[base])}"
+    return expression[:match.start()] + new + expression[match.end():]
+
+
+def op_dropped(expression, assigned):
+    """Drops the shallowest binary operator, the first on a tie, with its right operand."""
     best = None
-    index = 0
     depth = 0
-    while index < len(expression):
-        char = expression[index]
+    for index, char in enumerate(expression):
         if char in "([{":
             depth += 1
         elif char in ")]}":
             depth -= 1
-        for op in BINARY:
-            if expression.startswith(op, index):
-                operand_end = balanced_end(expression, index + len(op))
-                if best is None or depth < best[0]:
-                    best = (depth, index, operand_end)
-                break
-        index += 1
-    if best is None:
-        return None
-    _, op_start, op_end = best
-    return code[:start] + expression[:op_start] + expression[op_end:] + code[end:]
+        op = next((op for op in BINARY if expression.startswith(op, index)), None)
+        if op and (best is None or depth < best[0]):
+            best = (depth, index, balanced_end(expression, index + len(op)))
+    return None if best is None else expression[:best[1]] + expression[best[2]:]
 
 
-def op_stuck(code):
-    condition = if_condition(code)
-    if condition:
-        start, end = condition
-        return code[:start] + "1'b1" + code[end:]
-    assigned = assignment(code)
-    if not assigned:
-        return None
-    target, kind, start, end = assigned
+def op_stuck(expression, assigned):
+    if assigned is None:
+        return "1'b1"
+    target, kind = assigned[:2]
     if kind == "<=":
-        if code[start:end].strip() == target:
-            return None
-        return code[:start] + target + code[end:]
-    if not (is_control(target) or re.search(r"&&|\|\||[!=]=|!", code[start:end])):
-        return None
-    return code[:start] + "1'b1" + code[end:]
+        return None if expression.strip() == target else target
+    if is_control(target) or re.search(r"&&|\|\||[!=]=|!", expression):
+        return "1'b1"
+    return None
 
 
-APPLY = dict(zip(OPERATORS, [op_inverted, op_swapped, op_off_by_one, op_dropped, op_stuck]))
+OPERATORS = {"inverted condition": op_inverted, "swapped operand": op_swapped, "off-by-one constant": op_off_by_one,
+             "dropped term": op_dropped, "stuck enable": op_stuck}
 
 
 def mutate(text, used):
     """The applicable operator used least so far, in the order of OPERATORS on a tie."""
     code, comment = split_comment(text)
-    for operator in sorted(OPERATORS, key=lambda name: used.get(name, 0)):
-        after = APPLY[operator](code)
-        if after is not None and after != code:
-            return operator, after.rstrip() + (" " + comment if comment else "")
+    condition = if_condition(code)
+    assigned = None if condition else assignment(code)
+    if not (condition or assigned):
+        return None, None
+    start, end = condition or assigned[2:]
+    for name in sorted(OPERATORS, key=lambda name: used.get(name, 0)):
+        new = OPERATORS[name](code[start:end], assigned)
+        if new is not None and new != code[start:end]:
+            return name, (code[:start] + new + code[end:]).rstrip() + (" " + comment if comment else "")
     return None, None
 
 
@@ -315,17 +263,11 @@ def read_table(path=TABLE):
     if not path.exists():
         return [], None
     lines = path.read_text().splitlines()
-    seed = None
-    for line in lines:
-        match = re.search(r"\(seed (\S+)\)", line)
-        if line.startswith("#") and match:
-            seed = match.group(1)
-    body = "\n".join(line for line in lines if not line.startswith("#"))
-    rows = list(csv.DictReader(io.StringIO(body)))
-    for row in rows:
-        if list(row) != FIELDS:
-            raise SystemExit(f"error: {path} does not have the columns {','.join(FIELDS)}")
-    return rows, seed
+    seeds = [match.group(1) for line in lines if line.startswith("#") for match in [re.search(r"\(seed (\S+)\)", line)] if match]
+    rows = list(csv.DictReader(io.StringIO("\n".join(line for line in lines if not line.startswith("#")))))
+    if any(list(row) != FIELDS for row in rows):
+        raise SystemExit(f"error: {path} does not have the columns {','.join(FIELDS)}")
+    return rows, (seeds or [None])[-1]
 
 
 def write_table(rows, seed, path=TABLE):
@@ -339,10 +281,6 @@ def write_table(rows, seed, path=TABLE):
 
 def rtl_files():
     return sorted(path for path in (ROOT / "rtl").glob("*/*.v") if path.parent.name != "include")
-
-
-def default_test(relative):
-    return DEFAULT_TESTS.get(relative) or DEFAULT_TESTS.get(str(pathlib.PurePath(relative).parent), "")
 
 
 def shuffled(lines, seed):
@@ -363,17 +301,12 @@ def draw(arguments):
         relative = str(path.relative_to(ROOT))
         in_block = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
-            if "/*" in text:
+            if "/*" in text or in_block:
                 in_block = "*/" not in text
                 continue
-            if in_block:
-                in_block = "*/" not in text
-                continue
-            code, _ = split_comment(text)
-            if not is_candidate(code) or (relative, text) in taken:
-                continue
-            kind = "control" if is_control(code) else "data"
-            pools[kind].append(f"{relative}:{number}")
+            code = split_comment(text)[0]
+            if is_candidate(code) and (relative, text) not in taken:
+                pools["control" if is_control(code) else "data"].append(f"{relative}:{number}")
     order = {kind: shuffled(pool, seed) for kind, pool in pools.items()}
     counts = {kind: sum(row["class"] == kind for row in rows) for kind in pools}
     used = {name: sum(row["operator"] == name for row in rows) for name in OPERATORS}
@@ -388,9 +321,10 @@ def draw(arguments):
         operator, after = mutate(text, used)
         if operator is None:
             continue
+        test = DEFAULT_TESTS.get(relative) or DEFAULT_TESTS.get(str(pathlib.PurePath(relative).parent), "")
         indent = text[:len(text) - len(text.lstrip())]
         rows.append({"id": f"m{next_id:02d}", "file": relative, "line": number, "class": kind, "operator": operator,
-                     "test": default_test(relative), "before": text, "after": indent + after.lstrip(), "result": ""})
+                     "test": test, "before": text, "after": indent + after.lstrip(), "result": ""})
         counts[kind] += 1
         used[operator] += 1
         next_id += 1
@@ -402,37 +336,31 @@ def draw(arguments):
 # one row's run
 
 def find_row(identifier):
-    rows, _ = read_table()
-    for row in rows:
+    for row in read_table()[0]:
         if row["id"] == identifier:
             return row
     raise SystemExit(f"error: no row {identifier} in {TABLE}")
 
 
+def remove(path):
+    if path.is_dir():
+        shutil.rmtree(path)
+    elif path.exists():
+        path.unlink()
+
+
 def prepare(arguments):
     row = find_row(arguments.id)
     folder = pathlib.Path(arguments.folder)
-    if folder.exists():
-        for entry in COPIED:
-            target = folder / entry
-            if target.is_dir():
-                shutil.rmtree(target)
-            elif target.exists():
-                target.unlink()
+    for name in COPIED + ["verdict", "equivalence", "eqy", "start", "seconds", "build/" + row["test"]]:
+        remove(folder / name)
     folder.mkdir(parents=True, exist_ok=True)
-    for name in ("verdict", "equivalence", "eqy", "start", "seconds", "build/" + row["test"]):
-        target = folder / name
-        if target.is_dir():
-            shutil.rmtree(target)
-        elif target.exists():
-            target.unlink()
     (folder / "start").write_text(f"{time.time():.0f}\n")
     for entry in COPIED:
-        source = ROOT / entry
-        if source.is_dir():
-            shutil.copytree(source, folder / entry, ignore=shutil.ignore_patterns("__pycache__"))
+        if (ROOT / entry).is_dir():
+            shutil.copytree(ROOT / entry, folder / entry, ignore=shutil.ignore_patterns("__pycache__"))
         else:
-            shutil.copy2(source, folder / entry)
+            shutil.copy2(ROOT / entry, folder / entry)
 
     # the row's text must still be in the file; the line number is only where to look first
     path = folder / row["file"]
@@ -468,8 +396,7 @@ depth 5
 def check_equivalence(row, folder, jobs):
     """Prove the planted module equal to the original at its default parameters."""
     gold = ROOT / row["file"]
-    gate = (folder / row["file"]).resolve()
-    match = re.search(r"^module\s+(\w+)", gold.read_text(), re.MULTILINE)
+    top = re.search(r"^module\s+(\w+)", gold.read_text(), re.MULTILINE).group(1)
     # only the modules it instantiates are read, as black boxes
     used = set(re.findall(r"^\s*(kp_\w+)\s+(?:#|u_|g_|\w+\s*\()", gold.read_text(), re.MULTILINE))
     others = " ".join(str(path) for path in rtl_files() if path.stem in used and path != gold)
@@ -478,12 +405,13 @@ def check_equivalence(row, folder, jobs):
     work.mkdir(exist_ok=True)
     config = work / f"{row['id']}.eqy"
     others = f"read_verilog -sv {includes} -lib {others}\n" if others else ""
-    config.write_text(EQUIVALENCE.format(includes=includes, others=others, gold=gold, gate=gate, top=match.group(1)))
+    gate = (folder / row["file"]).resolve()
+    config.write_text(EQUIVALENCE.format(includes=includes, others=others, gold=gold, gate=gate, top=top))
     result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(work / "run"), str(config)],
                             capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     passed = result.returncode == 0 and "DONE (PASS" in result.stdout
-    return passed, f"{'pass' if passed else 'fail'}\teqy on {match.group(1)}, exit {result.returncode}"
+    return passed, f"{'pass' if passed else 'fail'}\teqy on {top}, exit {result.returncode}"
 
 
 def judge(arguments):
@@ -502,48 +430,43 @@ def judge(arguments):
         passed, line = check_equivalence(row, folder, arguments.jobs)
         (folder / "equivalence").write_text(line + "\n")
         detail += f"; equivalence {'shown' if passed else 'not shown'} by eqy"
-    start = folder / "start"
-    if start.exists() and not (folder / "seconds").exists():
-        (folder / "seconds").write_text(f"{time.time() - float(start.read_text()):.0f}\n")
-    seconds = folder / "seconds"
+    start, seconds = folder / "start", folder / "seconds"
+    if start.exists() and not seconds.exists():
+        seconds.write_text(f"{time.time() - float(start.read_text()):.0f}\n")
     took = f"  {seconds.read_text().strip()} s" if seconds.exists() else ""
     print(f"mutant {row['id']}  {row['test']}  {verdict}{took}  {detail}")
 
 
 def classify(results, row, folder):
     run = folder / "build" / row["test"] / "verilator"
-    rc_file = run / "rc"
-    if not rc_file.exists():
+    if not (run / "rc").exists():
         return "no result", "the test left no exit status"
-    rc = rc_file.read_text().strip()
+    rc = (run / "rc").read_text().strip()
     if rc == "build":
         return "no build", f"see {run.parent.relative_to(folder)}/verilator/build.log"
     if rc in ("124", "137"):
         return "timed out", f"exit {rc} after the wall-clock limit"
-    problems = []
-    known = results.read_known_issues(ROOT / "dv" / "known_issues.txt", problems)
+    known = results.read_known_issues(ROOT / "dv" / "known_issues.txt", [])
     outcomes = results.read_run(f"{row['test']}:verilator:{run}")
     cases = [outcome for outcome in outcomes if outcome.name != row["test"]]
-    run_failures = [outcome for outcome in outcomes if outcome.name == row["test"]]
-    killers = [outcome for outcome in cases
-               if outcome.status == "failed" and not results.known_reason(known, outcome.name)]
+    killers = [case for case in cases if case.status == "failed" and not results.known_reason(known, case.name)]
     if killers:
         return "killed", f"{killers[0].name}: {killers[0].message}"
     # Verilator can end at a failed assertion before cocotb writes its results
     log = run / "sim.log"
-    if log.exists():
-        for line in log.read_text(errors="replace").splitlines():
-            if "Assertion failed" in line:
-                return "killed", line.strip()
+    for line in log.read_text(errors="replace").splitlines() if log.exists() else []:
+        if "Assertion failed" in line:
+            return "killed", line.strip()
+    run_failures = [outcome for outcome in outcomes if outcome.name == row["test"]]
     if run_failures:
         return "no result", run_failures[0].message
-    if not any(outcome.status == "passed" for outcome in cases):
+    if not any(case.status == "passed" for case in cases):
         return "no result", "no test passed or failed"
-    return "survived", f"{sum(outcome.status == 'passed' for outcome in cases)} tests passed"
+    return "survived", f"{sum(case.status == 'passed' for case in cases)} tests passed"
 
 
 def report(arguments):
-    rows, _ = read_table()
+    rows = read_table()[0]
     folder = pathlib.Path(arguments.folder)
     problems = []
     waived = 0
@@ -551,38 +474,33 @@ def report(arguments):
     counts = {}
     for row in rows:
         run = folder / row["id"]
-        verdict_file = run / "verdict"
-        if verdict_file.exists():
-            verdict, detail = verdict_file.read_text().rstrip("\n").split("\t", 1)
-        else:
-            verdict, detail = "not run", ""
-        seconds_file = run / "seconds"
-        seconds = seconds_file.read_text().strip() if seconds_file.exists() else ""
+        verdict, detail = "not run", ""
+        if (run / "verdict").exists():
+            verdict, detail = (run / "verdict").read_text().rstrip("\n").split("\t", 1)
+        seconds = (run / "seconds").read_text().strip() if (run / "seconds").exists() else ""
         result = row["result"].strip()
         counts[verdict] = counts.get(verdict, 0) + 1
+        equivalent = result.startswith("equivalent")
         if result.startswith("waived"):
             waived += 1
             if not re.match(r"waived: \S", result):
                 problems.append(f"{row['id']} is waived without a reason")
-        if verdict == "killed":
-            if result.startswith("equivalent"):
-                problems.append(f"{row['id']} is listed as equivalent but its test killed it")
-        elif verdict == "survived":
-            if result.startswith("equivalent"):
-                check = run / "equivalence"
-                if not (check.exists() and check.read_text().startswith("pass")):
-                    problems.append(f"{row['id']} survived and its equivalence check did not pass")
-            elif not result.startswith("waived"):
-                problems.append(f"{row['id']} survived {row['test']} and is neither shown equivalent nor waived")
+        if verdict == "killed" and equivalent:
+            problems.append(f"{row['id']} is listed as equivalent but its test killed it")
+        elif verdict == "survived" and equivalent:
+            check = run / "equivalence"
+            if not (check.exists() and check.read_text().startswith("pass")):
+                problems.append(f"{row['id']} survived and its equivalence check did not pass")
+        elif verdict == "survived" and not result.startswith("waived"):
+            problems.append(f"{row['id']} survived {row['test']} and is neither shown equivalent nor waived")
         elif verdict == "gone":
             problems.append(f"{row['id']} is gone from {row['file']}, so the row must leave the table")
         elif verdict == "no build":
             problems.append(f"{row['id']} does not build, so the row must leave the table")
-        else:
+        elif verdict not in ("killed", "survived"):
             problems.append(f"{row['id']} could not be run: {verdict} {detail}".rstrip())
         writer = io.StringIO()
-        csv.writer(writer, lineterminator="").writerow(
-            [row["id"], row["file"], row["test"], verdict, seconds, result, detail])
+        csv.writer(writer, lineterminator="").writerow([row["id"], row["file"], row["test"], verdict, seconds, result, detail])
         lines.append(writer.getvalue())
     if waived > MAX_WAIVED:
         problems.append(f"{waived} rows are waived, more than {MAX_WAIVED}")
@@ -602,28 +520,19 @@ def main():
     command.add_argument("--count", type=int, default=30)
     command.add_argument("--seed", default="karpathos")
     commands.add_parser("ids", help="print each row as id:test")
-    helps = {"prepare": "copy the tree for one row and plant its fault in the copy",
-             "judge": "give the verdict of one row from its copy's test results"}
-    for name in ("prepare", "judge"):
-        command = commands.add_parser(name, help=helps[name])
+    for name, text in (("prepare", "copy the tree for one row and plant its fault in the copy"),
+                       ("judge", "give the verdict of one row from its copy's test results")):
+        command = commands.add_parser(name, help=text)
         command.add_argument("id")
         command.add_argument("folder")
     command.add_argument("--jobs", type=int, default=1)
-    command = commands.add_parser("report", help="check every verdict against the result column")
-    command.add_argument("folder")
+    commands.add_parser("report", help="check every verdict against the result column").add_argument("folder")
     arguments = parser.parse_args()
 
-    if arguments.command == "draw":
-        draw(arguments)
-    elif arguments.command == "ids":
+    if arguments.command == "ids":
         print(" ".join(f"{row['id']}:{row['test']}" for row in read_table()[0]))
-    elif arguments.command == "prepare":
-        prepare(arguments)
-    elif arguments.command == "judge":
-        judge(arguments)
-    else:
-        return report(arguments)
-    return 0
+        return 0
+    return {"draw": draw, "prepare": prepare, "judge": judge, "report": report}[arguments.command](arguments) or 0
 
 
 if __name__ == "__main__":
