@@ -1,5 +1,6 @@
 module kp_lib_fifo_chk #(
-    parameter int DEPTH = 4
+    parameter int DEPTH  = 4,
+    parameter int BYPASS = 0
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -21,19 +22,31 @@ module kp_lib_fifo_chk #(
   assign push = wr_valid && wr_ready;
   assign pop  = rd_valid && rd_ready;
 
-  // no write when full
-  a_no_write_full :
-  assert property (@(posedge clk) disable iff (!rst_n) full |-> !wr_ready);
+  generate
+    if (BYPASS != 0) begin : g_bypass
+      // a full queue takes a write only while it is read, and an empty one
+      // offers the write on its read side
+      a_ready_full :
+      assert property (@(posedge clk) disable iff (!rst_n) wr_ready == (!full || rd_ready));
 
-  a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
+      a_valid_empty :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_valid == (!empty || wr_valid));
+    end else begin : g_plain
+      // no write when full
+      a_no_write_full :
+      assert property (@(posedge clk) disable iff (!rst_n) full |-> !wr_ready);
 
-  // no read when empty
-  a_no_read_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) empty |-> !rd_valid);
+      a_no_push_full :
+      assert property (@(posedge clk) disable iff (!rst_n) push |-> !full);
 
-  a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
+      // no read when empty
+      a_no_read_empty :
+      assert property (@(posedge clk) disable iff (!rst_n) empty |-> !rd_valid);
+
+      a_no_pop_empty :
+      assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
+    end
+  endgenerate
 
   // count in range
   a_count_range :
@@ -61,7 +74,8 @@ module kp_lib_fifo_chk #(
 endmodule
 
 bind kp_fifo kp_lib_fifo_chk #(
-    .DEPTH(DEPTH)
+    .DEPTH (DEPTH),
+    .BYPASS(BYPASS)
 ) u_chk (
     .clk     (clk),
     .rst_n   (rst_n),

@@ -35,7 +35,7 @@ cover: smtbmc boolector
 free: read_slang -U SYNTHESIS kp_ram_sp.v kp_link_free.v kp_link_free_formal.sv --top kp_link_free_formal
 free: prep -top kp_link_free_formal
 free: async2sync
-~free: read_slang -U SYNTHESIS -I . kp_ram_sp.v kp_fifo.v kp_clock_gate.v kp_link_free.v kp_link_lram.v kp_link_dram.v kp_link_head.v kp_link_port.v kp_link_roll.v kp_link_rel.v kp_link_queue.v kp_link_walk.v kp_link.v kp_link_formal.sv --top kp_link_formal
+~free: read_slang -U SYNTHESIS -I . kp_ram_sp.v kp_entry_store.v kp_fifo.v kp_clock_gate.v kp_link_free.v kp_link_lram.v kp_link_dram.v kp_link_head.v kp_link_port.v kp_link_roll.v kp_link_rel.v kp_link_queue.v kp_link_walk.v kp_link.v kp_link_formal.sv --top kp_link_formal
 ~free: prep -top kp_link_formal
 ~free: flatten
 ~free: simplemap t:$logic_and t:$dlatch
@@ -55,6 +55,7 @@ kp_link_free_formal.sv
 ../../rtl/include/kp_cell.vh
 ../../rtl/include/kp_records.vh
 ../../rtl/lib/kp_ram_sp.v
+../../rtl/lib/kp_entry_store.v
 ../../rtl/lib/kp_fifo.v
 ../../rtl/lib/kp_clock_gate.v
 ../../rtl/kp_link/kp_link_free.v

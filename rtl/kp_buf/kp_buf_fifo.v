@@ -72,32 +72,18 @@ module kp_buf_fifo (
   end
 
   // entries
-  // each entry is a plain register behind its own clock gate, so only the
-  // entry being written toggles and no memory is inferred
-  wire [DEPTH*WIDTH-1:0] entries;
+  kp_entry_store #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_store (
+      .clk(clk),
+      .wr_en(push),
+      .wr_addr(wr_ptr_q),
+      .wr_data(wr_data),
+      .rd_addr(rd_ptr_q),
+      .rd_data(rd_data)
+  );
 
-  genvar entry;
-  generate
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      reg  [WIDTH-1:0] data_q;
-      wire             entry_clk;
-
-      kp_clock_gate u_gate (
-          .clk(clk),
-          .gate_en(push && (wr_ptr_q == entry)),
-          .test_en(1'b0),
-          .gate_clk(entry_clk)
-      );
-
-      always @(posedge entry_clk) begin
-        data_q <= wr_data;
-      end
-
-      assign entries[entry*WIDTH+:WIDTH] = data_q;
-    end
-  endgenerate
-
-  assign rd_data  = entries[rd_ptr_q*WIDTH+:WIDTH];
   assign rd_valid = !empty_q;
   assign count    = count_q;
   assign full     = full_q;

@@ -1,6 +1,7 @@
 module kp_fifo #(
     parameter WIDTH = 8,
-    parameter DEPTH = 4
+    parameter DEPTH = 4,
+    parameter BYPASS = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -24,7 +25,7 @@ module kp_fifo #(
   reg                   full_q;
   reg                   empty_q;
 
-  wire                  push = wr_valid && !full_q;
+  wire                  push;
   wire                  pop = rd_ready && !empty_q;
   reg  [  ADDR_WIDTH:0] count_next;
 
@@ -58,35 +59,40 @@ module kp_fifo #(
     end
   end
 
-  // storage, each entry clocked only in the cycle it is written
-  wire [DEPTH*WIDTH-1:0] entries;
+  // storage
+  wire [WIDTH-1:0] head_data;
 
-  genvar entry;
+  kp_entry_store #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_store (
+      .clk(clk),
+      .wr_en(push),
+      .wr_addr(wr_ptr_q),
+      .wr_data(wr_data),
+      .rd_addr(rd_ptr_q),
+      .rd_data(head_data)
+  );
+
+  // With BYPASS a write that meets an empty queue and a read in the same
+  // cycle goes straight to the read side and is not stored, and a full queue
+  // takes a write in a cycle in which it is read.
   generate
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      reg  [WIDTH-1:0] data_q;
-      wire             entry_clk;
-
-      kp_clock_gate u_gate (
-          .clk(clk),
-          .gate_en(push && (wr_ptr_q == entry)),
-          .test_en(1'b0),
-          .gate_clk(entry_clk)
-      );
-
-      always @(posedge entry_clk) begin
-        data_q <= wr_data;
-      end
-
-      assign entries[entry*WIDTH+:WIDTH] = data_q;
+    if (BYPASS != 0) begin : g_bypass
+      assign wr_ready = !full_q || rd_ready;
+      assign rd_valid = !empty_q || wr_valid;
+      assign rd_data  = empty_q ? wr_data : head_data;
+      assign push     = wr_valid && wr_ready && !(empty_q && rd_ready);
+    end else begin : g_plain
+      assign wr_ready = !full_q;
+      assign rd_valid = !empty_q;
+      assign rd_data  = head_data;
+      assign push     = wr_valid && !full_q;
     end
   endgenerate
 
-  assign wr_ready = !full_q;
-  assign rd_valid = !empty_q;
-  assign rd_data  = entries[rd_ptr_q*WIDTH+:WIDTH];
-  assign count    = count_q;
-  assign full     = full_q;
-  assign empty    = empty_q;
+  assign count = count_q;
+  assign full  = full_q;
+  assign empty = empty_q;
 
 endmodule

@@ -20,6 +20,7 @@ def phase_rates(cycle):
 async def random_push_pop(dut):
     depth = int(dut.DEPTH.value)
     width = int(dut.WIDTH.value)
+    bypass = int(dut.BYPASS.value) != 0
     start_clock(dut)
     dut.wr_valid.value = 0
     dut.wr_data.value = 0
@@ -44,20 +45,22 @@ async def random_push_pop(dut):
         assert int(dut.count.value) == occupancy, f"cycle {cycle}: count"
         assert int(dut.full.value) == int(occupancy == depth), f"cycle {cycle}: full"
         assert int(dut.empty.value) == int(occupancy == 0), f"cycle {cycle}: empty"
-        assert int(dut.wr_ready.value) == int(occupancy < depth), f"cycle {cycle}: wr_ready"
-        assert int(dut.rd_valid.value) == int(occupancy > 0), f"cycle {cycle}: rd_valid"
+        # a bypass queue passes a write through when empty and takes one when full and read
+        wr_ready = occupancy < depth or (bypass and rd_ready)
+        rd_valid = occupancy > 0 or (bypass and wr_valid)
+        assert int(dut.wr_ready.value) == int(wr_ready), f"cycle {cycle}: wr_ready"
+        assert int(dut.rd_valid.value) == int(rd_valid), f"cycle {cycle}: rd_valid"
         seen_full += occupancy == depth
         seen_empty += occupancy == 0
 
-        pop = rd_ready and occupancy > 0
-        push = wr_valid and occupancy < depth
-        if pop:
-            got = int(dut.rd_data.value)
-            want = expected.popleft()
-            assert got == want, f"cycle {cycle}: rd_data {got:#x}, expected {want:#x}"
+        push = wr_valid and wr_ready
         if push:
             expected.append(wr_data)
             pushes += 1
+        if rd_ready and rd_valid:
+            got = int(dut.rd_data.value)
+            want = expected.popleft()
+            assert got == want, f"cycle {cycle}: rd_data {got:#x}, expected {want:#x}"
 
         await RisingEdge(dut.clk)
 

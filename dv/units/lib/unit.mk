@@ -17,6 +17,13 @@ lib_fifo_d8.SOURCES := $(LIB_SOURCES)
 lib_fifo_d8.MODULE := test_fifo
 lib_fifo_d8.PARAMS := WIDTH=9 DEPTH=8
 
+# the header queue's form, which passes a write through when empty
+TESTS += lib_fifo_bypass
+lib_fifo_bypass.TOP := kp_fifo
+lib_fifo_bypass.SOURCES := $(LIB_SOURCES)
+lib_fifo_bypass.MODULE := test_fifo
+lib_fifo_bypass.PARAMS := WIDTH=12 DEPTH=4 BYPASS=1
+
 TESTS += lib_skid
 lib_skid.TOP := kp_skid
 lib_skid.SOURCES := $(LIB_SOURCES)
