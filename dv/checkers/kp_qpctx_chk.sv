@@ -30,6 +30,7 @@ module kp_qpctx_chk #(
     input logic               qc_reserved,
     input logic               qc_hdr_wait,
     input logic [        2:0] qc_hq_count,
+    input logic               qc_hq_full,
     input logic               qc_valid_s2,
     input logic [        2:0] qc_op_s2,
     input logic [  IDX_W-1:0] qc_idx_s2,
@@ -135,7 +136,7 @@ module kp_qpctx_chk #(
 
   a_overrun_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      qc_overrun |-> pa_he_valid && (qc_hq_count == 3'd4) && !qc_grant_hdr);
+      qc_overrun |-> pa_he_valid && qc_hq_full && !qc_grant_hdr);
 
   // every kind that waits is served within 64 cycles, and the sweep takes
   // exactly one entry every 64 cycles
@@ -204,6 +205,7 @@ bind kp_qpctx kp_qpctx_chk #(
     .qc_reserved    (qc_reserved),
     .qc_hdr_wait    (qc_hdr_wait),
     .qc_hq_count    (qc_hq_count),
+    .qc_hq_full     (qc_hq_full),
     .qc_valid_s2    (qc_valid_s2),
     .qc_op_s2       (qc_op_s2),
     .qc_idx_s2      (qc_idx_s2),

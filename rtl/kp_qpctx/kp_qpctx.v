@@ -64,9 +64,7 @@ module kp_qpctx (
   localparam [KIND_W-1:0] KIND_REG = 2'd2;
   localparam [KIND_W-1:0] KIND_SWEEP = 2'd3;
   localparam HQ_DEPTH = 4;
-  localparam HQ_PTR_W = 2;
   localparam HQ_CNT_W = 3;
-  localparam [HQ_CNT_W-1:0] HQ_FULL = 3'd4;
   localparam [KP_QE_OCC_W-1:0] OCC_MAX = {KP_QE_OCC_W{1'b1}};
 
   input wire clk;
@@ -162,14 +160,8 @@ module kp_qpctx (
   wire qc_reserved = qc_slot && (qc_owner_wait || qc_side_wait);
 
   // header events wait here while the pipeline serves a reserved slot
-  reg [KP_HE_W-1:0] qc_hq_data[0:HQ_DEPTH-1];
-  reg [HQ_PTR_W-1:0] qc_hq_rd;
-  reg [HQ_PTR_W-1:0] qc_hq_wr;
-  reg [HQ_CNT_W-1:0] qc_hq_count;
-  wire qc_hq_empty = (qc_hq_count == {HQ_CNT_W{1'b0}});
-  wire qc_hq_full = (qc_hq_count == HQ_FULL);
-  wire qc_hdr_wait = !qc_hq_empty || pa_he_valid;
-  wire [KP_HE_W-1:0] qc_hdr_data = qc_hq_empty ? pa_he_data : qc_hq_data[qc_hq_rd];
+  wire qc_hdr_wait;
+  wire [KP_HE_W-1:0] qc_hdr_data;
 
   // input arbiter
   wire qc_grant_hdr = qc_open && !qc_reserved && qc_hdr_wait;
@@ -187,36 +179,35 @@ module kp_qpctx (
   assign qc_cr_ready   = qc_grant_cr;
   assign qc_reg_ready  = qc_grant_reg;
 
-  // an arriving event that is not taken at once is queued, or dropped when
-  // the queue is full and nothing leaves it
-  wire qc_hq_pop = qc_grant_hdr && !qc_hq_empty;
-  wire qc_hq_push_req = pa_he_valid && !(qc_grant_hdr && qc_hq_empty);
-  wire qc_hq_push = qc_hq_push_req && (!qc_hq_full || qc_hq_pop);
+  // An arriving event that is not taken at once is queued. It is dropped when
+  // the queue is full and nothing leaves it.
+  wire qc_hq_ready;
+  wire qc_hq_empty;
+  // the count and full flag are watched by the checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire [HQ_CNT_W-1:0] qc_hq_count;
+  wire qc_hq_full;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign qc_overrun = qc_hq_push_req && qc_hq_full && !qc_hq_pop;
+  kp_fifo #(
+      .WIDTH(KP_HE_W),
+      .DEPTH(HQ_DEPTH),
+      .BYPASS(1)
+  ) u_hdr_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(pa_he_valid),
+      .wr_ready(qc_hq_ready),
+      .wr_data(pa_he_data),
+      .rd_valid(qc_hdr_wait),
+      .rd_ready(qc_grant_hdr),
+      .rd_data(qc_hdr_data),
+      .count(qc_hq_count),
+      .full(qc_hq_full),
+      .empty(qc_hq_empty)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qc_hq_rd <= {HQ_PTR_W{1'b0}};
-      qc_hq_wr <= {HQ_PTR_W{1'b0}};
-      qc_hq_count <= {HQ_CNT_W{1'b0}};
-    end else begin
-      if (qc_hq_pop) begin
-        qc_hq_rd <= qc_hq_rd + 1'b1;
-      end
-      if (qc_hq_push) begin
-        qc_hq_wr <= qc_hq_wr + 1'b1;
-      end
-      qc_hq_count <= qc_hq_count + {{(HQ_CNT_W - 1) {1'b0}}, qc_hq_push} -
-          {{(HQ_CNT_W - 1) {1'b0}}, qc_hq_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (qc_hq_push) begin
-      qc_hq_data[qc_hq_wr] <= pa_he_data;
-    end
-  end
+  assign qc_overrun = pa_he_valid && !qc_hq_ready;
 
   // ageing sweep, one entry in each of its slots
   always @(posedge clk or negedge rst_n) begin
