@@ -38,13 +38,27 @@ always_comb begin
   end
 end
 
+// The table must come from the RTL that is simulated, so the digest that
+// cg_table.py wrote into it is compared with the one of the compiled sources,
+// which the power tests pass in KP_CG_RTL_DIGEST.
+initial begin
+`ifdef KP_CG_RTL_DIGEST
+  if (CG_RTL_DIGEST != 64'h`KP_CG_RTL_DIGEST) begin
+    $fatal(1, "kp_cg_monitor: the clock-gate table was generated from other RTL (digest %h, sources %h); run make cg-tables",
+           CG_RTL_DIGEST, 64'h`KP_CG_RTL_DIGEST);
+  end
+`else
+  $fatal(1, "kp_cg_monitor: KP_CG_RTL_DIGEST is not defined, so the clock-gate table cannot be checked against the RTL");
+`endif
+end
+
 // Every gate instance counts itself in an initial block. The check waits for
 // #0 so that it runs after all of them, and a gate that the table does not
 // hold ends the simulation before the first cycle.
 initial begin
   #0;
   if (kp_cg_pkg::gates_found != CG_GATES) begin
-    $fatal(1, "kp_cg_monitor: the design has %0d clock gates, the table %0d; regenerate the table",
+    $fatal(1, "kp_cg_monitor: the design has %0d clock gates, the table %0d; run make cg-tables",
            kp_cg_pkg::gates_found, CG_GATES);
   end
 end

@@ -124,9 +124,14 @@ top_kp4_port_gating.SOURCES := rtl/kp4.f
 top_kp4_port_gating.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_port_gating.MODULE := test_top_port_gating
 
-# only the tests that measure power bind the clock-enable monitor and read its gate tables
+# Only the tests that measure power bind the clock-enable monitor and read its
+# gate tables. Each passes the digest of the RTL it compiles, which the monitor
+# compares with the digest in the table, and a failed digest reads as 0.
 CG_MONITOR_TESTS := top_power_load top_bank_sleep top_kp4_power_load top_kp4_bank_sleep top_kp4_port_gating
 $(foreach test,$(CG_MONITOR_TESTS),$(eval $(test).SOURCES += dv/checkers/kp_cg_monitor.sv))
+CG_LISTS := $(sort $(foreach test,$(CG_MONITOR_TESTS),$(firstword $($(test).SOURCES))))
+$(foreach list,$(CG_LISTS),$(eval CG_DIGEST.$(list) := $$(or $$(shell $$(PYTHON) dv/checkers/cg_table.py --digest $(list)),0)))
+$(foreach test,$(CG_MONITOR_TESTS),$(eval $(test).DEFINES += KP_CG_RTL_DIGEST=$(CG_DIGEST.$(firstword $($(test).SOURCES)))))
 
 # the load, bank sleep and port gating tests check the monitor in Python every
 # cycle with ports at line rate, which takes minutes, so they run on Verilator only
