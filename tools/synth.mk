@@ -38,7 +38,7 @@ admission_kp4.FILES := $(kp4.FILES)
 admission_kp4.PARAMS := NUM_PORTS=4
 $(foreach build,$(BUILDS),$(eval $(build).TOP ?= $(RTL_TOP)))
 
-.PHONY: synth synth-tools synth-clean
+.PHONY: synth synth-tools synth-clean cg-tables
 synth-tools:
 	@command -v gatesyn > /dev/null || { echo "error: gatesyn is not on PATH" >&2; exit 1; }
 	@test -n "$(PLATFORM_DIR)" || { echo "error: FLOW_HOME is not set, so the ASAP7 libraries cannot be found" >&2; exit 1; }
@@ -72,6 +72,12 @@ synth: $(addprefix synth-,$(SYNTH_RUNS))
 	@$(PYTHON) tools/synth_summary.py $(addprefix --lib ,$(SYNTH_LIBERTY)) -o $(SYNTH_DIR)/summary.txt \
 	  $(addprefix $(SYNTH_DIR)/,$(SYNTH_RUNS)); \
 	status=$$?; echo "paths by unit: $(SYNTH_DIR)/summary.txt"; exit $$status
+
+# the clock-gate tables of the power tests, from the netlists of both builds
+cg-tables: $(addprefix synth-,$(BUILDS))
+	@for build in $(BUILDS); do \
+	  $(PYTHON) dv/checkers/cg_table.py --build $$build $(SYNTH_DIR)/$$build/netlist.v \
+	    -o dv/checkers/kp_cg_table_$$build.svh || exit 1; done
 
 synth-clean:
 	rm -rf $(SYNTH_DIR)
