@@ -183,8 +183,7 @@ follows every register clock pin back through buffers to a gate or to
 parent, and the RAM macros are not counted. The script writes the table that
 the clock-enable monitor of the testbench reads, one file a build
 (``dv/checkers/kp_cg_table_kp1.svh`` and ``dv/checkers/kp_cg_table_kp4.svh``).
-The tables must be written again after every change of the RTL, from the
-netlists of ``make synth-kp1`` and ``make synth-kp4``.
+``make cg-tables`` synthesizes both builds and writes both tables.
 
 =====  =====  ===========  ===================  ==========
 Build  Gates  Gated bits   Free-running bits    Free share
@@ -195,17 +194,26 @@ KP4    924    69,806       5,543                7.4%
 
 The figures were read from the netlists of ``make synth-kp1`` and ``make
 synth-kp4``. The holding registers of the RAM wrappers are clocked only in the
-cycle after a read, and every entry of ``kp_fifo`` only in the cycle it is
-written. Most of the remaining free-running bits are pointers, counters and
-valid flags.
+cycle after a read. The FIFOs (``kp_fifo`` and the elastic write FIFO
+``kp_buf_fifo``) keep their entries in ``kp_entry_store``, which clocks each
+entry only in the cycle it is written. Most of the remaining free-running bits
+are pointers, counters and valid flags.
 
 The monitor, ``u_cg_monitor`` in ``kp_top``, adds the total register bits and
 the bits whose gate is off in every cycle, so a test takes the gated share of
 register-bit cycles over its window from two readings. A gate is counted as
 off when its own enable or the enable of any gate above it is low. The monitor
-selects the table of its build by ``NUM_PORTS``. A table entry with no gate in
-the design stops the build of the simulation, and a gate with no table entry
-stops the simulation at time zero.
+selects the table of its build by ``NUM_PORTS``.
+
+The monitor is bound only in the tests that measure power (``top_power_load``,
+``top_bank_sleep``, ``top_kp4_power_load``, ``top_kp4_bank_sleep`` and
+``top_kp4_port_gating``), so no other test depends on the tables. Each table
+holds a 64-bit digest of the contents of its build's sources and the files they
+include, and ``dv/top/unit.mk`` passes the digest of the sources that those
+tests compile. The simulation stops at time zero with a message that names
+``make cg-tables`` when the two differ, which any change of the RTL causes, and
+when the design holds a gate that the table does not. A table entry with no
+gate in the design stops the build of the simulation.
 
 ====================  ==========  ==========================================
 Signal                Width       Meaning
