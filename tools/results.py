@@ -63,7 +63,7 @@ def read_run(spec):
         return run_failure("the run timed out")
     results = folder / "results.xml"
     if not results.exists():
-        detail = first_match(log, r"(?i)\berror\b")
+        detail = first_match(log, r"(?i)\berror\b|%Fatal")
         return run_failure(f"no results.xml (exit status {rc}){': ' + detail if detail else ''}")
     try:
         root = ElementTree.parse(results).getroot()
@@ -84,7 +84,7 @@ def read_run(spec):
             if ended:
                 message = "not run, the simulation had already ended"
             else:
-                text = first_match(log, r"^(%Error|ERROR:)|\] %Error")
+                text = first_match(log, r"^(%Error|%Fatal|ERROR:)|\] %(Error|Fatal)")
                 message = f"the simulation ended early{': ' + text if text else ''}"
             ended = True
         outcomes.append(Outcome(name, simulator, "failed", first_line(message), log))
