@@ -190,8 +190,8 @@ module kp_qpctx (
   // verilator lint_on UNUSEDSIGNAL
 
   kp_fifo #(
-      .WIDTH(KP_HE_W),
-      .DEPTH(HQ_DEPTH),
+      .WIDTH (KP_HE_W),
+      .DEPTH (HQ_DEPTH),
       .BYPASS(1)
   ) u_hdr_queue (
       .clk(clk),

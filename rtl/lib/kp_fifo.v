@@ -1,6 +1,6 @@
 module kp_fifo #(
-    parameter WIDTH = 8,
-    parameter DEPTH = 4,
+    parameter WIDTH  = 8,
+    parameter DEPTH  = 4,
     parameter BYPASS = 0
 ) (
     input  wire                   clk,
