@@ -1,0 +1,127 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from kpcov import CovEnv, block_output, release_output
+from kpenv import packets, regs, watchdog
+
+FILLER_PRIO = 7
+
+
+def tagged(qpn, length, psn, prio, ecn=0):
+    return packets.roce_sized(qpn, length, psn=psn, ecn=ecn, tags=((packets.TPID_CTAG, prio, 10),))
+
+
+def filler_config(lossless=0, **config):
+    config.setdefault("port_regs", {})[regs.P_CFG] = (lossless << 8) | (FILLER_PRIO << 1)
+    config.setdefault("global_regs", {})[regs.STRICT_MASK] = 1 << FILLER_PRIO
+    config.setdefault("queue_regs", {})[(FILLER_PRIO, regs.Q_FLOOR)] = 400
+    return config
+
+
+@cocotb.test()
+async def qp_limit_lossy_and_lossless(dut):
+    """A lossy QP over its limit is dropped with QPLIMIT; a lossless QP over its limit is admitted and marked."""
+    env = CovEnv(dut, seed=801)
+    lossy_qp, lossless_qp = 0x000B01, 0x010B02
+    limit = 25
+
+    async def body():
+        await env.bring_up(**filler_config(lossless=1 << 1))
+        await env.qp_install(lossy_qp, limit=limit)
+        await env.qp_install(lossless_qp, limit=limit)
+        await block_output(env)
+
+        # 11, 11 and 3 cells reach the limit exactly, then 11 and 2 cross it
+        lossy = [(700, 0), (700, 1), (150, 0), (700, 1), (64, 0)]
+        records = []
+        for psn, (length, ecn) in enumerate(lossy):
+            records.append(await env.send(tagged(lossy_qp, length, psn, 0, ecn)))
+        # the third and fourth cross it, one ECT and one not
+        for psn, ecn in enumerate((0, 1, 2, 0)):
+            records.append(await env.send(tagged(lossless_qp, 700, psn, 1, ecn)))
+        await env.wait_mac()
+        await ClockCycles(dut.clk, 200)
+
+        model = env.model
+        if model.drop_stats[0]["QPLIMIT"] != 2:
+            env.error(f"the model drops {model.drop_stats[0]['QPLIMIT']} lossy frames at the QP limit, 2 expected")
+        if model.port_stats[0]["QP_LIMIT_MARK"] != 2:
+            env.error(f"the model counts {model.port_stats[0]['QP_LIMIT_MARK']} QP limit marks, 2 expected")
+        forced = [record.outcome.meta.mark for record in records[5:]]
+        if forced != [False, False, True, False]:
+            env.error(f"the model marks the lossless frames {forced}")
+        for name, seen in (("QPLIMIT", await env.read64(regs.drop_stat(0, "QPLIMIT"))),
+                           ("QP_LIMIT_MARK", await env.read64(regs.port_stat(0, "QP_LIMIT_MARK")))):
+            env.log.info("%s reads %d with the host stalled", name, seen)
+        lossy_entry = await env.qp_read(lossy_qp & 0xFFF)
+        if lossy_entry.occ != limit:
+            env.error(f"lossy QP occupancy {lossy_entry.occ} at its limit of {limit}")
+
+        # returned credits open the limit again; credits wait so that none races an admission
+        await release_output(env)
+        env.credit_hold = True
+        for psn in range(10, 12):
+            await env.send(tagged(lossy_qp, 700, psn, 0))
+            await env.send(tagged(lossless_qp, 700, psn, 1))
+        await env.finish(qpns=(lossy_qp, lossless_qp))
+
+    await watchdog(body(), 400000)
+
+
+@cocotb.test()
+async def pool_under_each_alpha_sign(dut):
+    """Lossy queues sharing a small pool with negative, zero and positive ALPHA, and floors with no pool."""
+    env = CovEnv(dut, seed=802)
+    # priority: (ALPHA field, FLOOR)
+    queues = {0: (0x8, 0), 1: (0xE, 0), 2: (0x0, 0), 3: (0x2, 0), 4: (0x7, 0), 5: (0xF, 30), 6: (0x0, 20)}
+    qpns = {prio: 0x000C00 + prio for prio in queues}
+
+    async def body():
+        queue_regs = {}
+        for prio, (alpha, floor) in queues.items():
+            queue_regs[(prio, regs.Q_ALPHA)] = alpha
+            queue_regs[(prio, regs.Q_FLOOR)] = floor
+        config = filler_config(shared_pool=60)
+        config["queue_regs"].update(queue_regs)
+        await env.bring_up(qpns=tuple(qpns.values()), **config)
+        await block_output(env)
+
+        psn = 0
+        for _ in range(6):
+            for prio, qpn in qpns.items():
+                await env.send(tagged(qpn, 200, psn, prio))
+                psn += 1
+        await env.wait_mac()
+        await ClockCycles(dut.clk, 200)
+        model = env.model
+        for prio in queues:
+            queue = model.queues[prio]
+            env.log.info("priority %d: floor %d shared %d, %d pool drops", prio, queue.floor_used,
+                         queue.shared_used, model.drop_stats[prio]["POOL"])
+        if model.drop_stats[0]["POOL"] != 6:
+            env.error("the model admits a frame with ALPHA -8")
+        for prio in (1, 2, 3):
+            if not model.queues[prio].shared_used or not model.drop_stats[prio]["POOL"]:
+                env.error(f"the model has no shared charge or no pool drop on priority {prio}")
+        if model.queues[5].floor_used != 24 or model.queues[6].floor_used != 20:
+            env.error("the model fills neither floor")
+        await env.check_counters()
+        await release_output(env)
+
+        # no shared pool: only the floor admits
+        await env.write(regs.SHARED_POOL, 0)
+        await env.write(regs.COMMIT, 1)
+        await block_output(env)
+        for _ in range(8):
+            for prio in (2, 6):
+                await env.send(tagged(qpns[prio], 200, psn, prio))
+                psn += 1
+        await env.wait_mac()
+        await ClockCycles(dut.clk, 200)
+        if model.queues[6].floor_used != 20 or model.queues[2].occupancy:
+            env.error("with no shared pool the model admits beyond the floor")
+        await env.check_counters()
+        await release_output(env)
+        await env.finish(qpns=tuple(qpns.values()))
+
+    await watchdog(body(), 600000)

@@ -1,0 +1,134 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from kpcov import TICK, CovEnv, block_output, check_interrupt, release_output
+from kpenv import packets, regs, watchdog
+
+QPN = 0x000F01
+REFRESH = 600
+WATCHDOG_US = 3
+XOFF = 20
+XON = 5
+
+
+def quanta(prio):
+    return 0x0101 * (prio + 1)
+
+
+def classify(env, frames, prio):
+    """Each frame as xoff or xon; a frame of any other form is an error."""
+    kinds = []
+    for frame in frames:
+        others = [time for index, time in enumerate(frame["times"]) if index != prio]
+        if frame["enables"] != 1 << prio or any(others) or any(frame["tail"]) or frame["opcode"] != 0x0101:
+            env.error(f"priority {prio}: PFC frame {frame}")
+        time = frame["times"][prio]
+        if time == quanta(prio):
+            kinds.append("xoff")
+        elif time == 0:
+            kinds.append("xon")
+        else:
+            env.error(f"priority {prio}: pause time 0x{time:04x}, 0x{quanta(prio):04x} or 0 expected")
+            kinds.append("other")
+    return kinds
+
+
+async def pause_queue(env, prio, psn):
+    await block_output(env)
+    for index in range(3):
+        await env.send(packets.roce_sized(QPN, 700, psn=psn + index, tags=((packets.TPID_CTAG, prio, 10),)))
+    await env.wait_mac()
+    if not env.model.queues[prio].xoff:
+        env.error(f"priority {prio}: the model has the queue out of XOFF")
+
+
+def count_frames(env, kinds):
+    env.model.port_stats[0]["PFC_XOFF_FRAMES"] += kinds.count("xoff")
+    env.model.port_stats[0]["PFC_XON_FRAMES"] += kinds.count("xon")
+
+
+async def refresh_and_resume(env, prio, psn):
+    """XOFF at the crossing, refreshed every REFRESH cycles, XON once the host drains the queue."""
+    start = len(env.pfc_frames)
+    await pause_queue(env, prio, psn)
+    await ClockCycles(env.dut.clk, 3 * REFRESH + 200)
+    await release_output(env)
+    await ClockCycles(env.dut.clk, 300)
+    kinds = classify(env, env.pfc_frames[start:], prio)
+    cycles = env.pfc_cycles[start:]
+    env.log.info("priority %d: PFC frames %s at cycles %s", prio, kinds, cycles)
+    xoff_cycles = [cycle for cycle, kind in zip(cycles, kinds) if kind == "xoff"]
+    spacing = [later - earlier for earlier, later in zip(xoff_cycles, xoff_cycles[1:])]
+    if len(xoff_cycles) < 4 or kinds[-1:] != ["xon"] or kinds.count("xon") != 1:
+        env.error(f"priority {prio}: PFC frames {kinds}, four or more XOFF then one XON expected")
+    if any(not REFRESH <= gap <= REFRESH + 100 for gap in spacing):
+        env.error(f"priority {prio}: XOFF frames apart by {spacing}, REFRESH of {REFRESH}")
+    count_frames(env, kinds)
+
+
+async def storm_and_exit(env, prio, psn):
+    """No cell read for WATCHDOG_TIME: drop mode with an XON, drops, then the exit at zero occupancy."""
+    dut = env.dut
+    start = len(env.pfc_frames)
+    storms = env.model.global_stats["STORM"]
+    await env.write(regs.WATCHDOG_TIME, WATCHDOG_US)
+    await pause_queue(env, prio, psn)
+    xoff_cycle = env.cycle
+    for _ in range(4 * WATCHDOG_US):
+        await ClockCycles(dut.clk, TICK)
+        if await env.read64(regs.global_stat("STORM")) > storms:
+            break
+    waited = env.cycle - xoff_cycle
+    if waited > (WATCHDOG_US + 3) * TICK:
+        env.error(f"priority {prio}: no drop mode {waited} cycles after XOFF, watchdog of {WATCHDOG_US} us")
+    env.model.storm(0, prio)
+    for index in range(2):
+        record = await env.send(packets.roce_sized(QPN, 300, psn=psn + 10 + index,
+                                                   tags=((packets.TPID_CTAG, prio, 10),)))
+    await env.wait_mac()
+    await ClockCycles(dut.clk, 200)
+    if record.outcome.reason != "DROPMODE":
+        env.error(f"priority {prio}: the model gives {record.outcome.reason} in drop mode")
+    await check_interrupt(env, regs.INT_STORM, "STORM")
+    await env.write(regs.WATCHDOG_TIME, 0)
+
+    # drop mode ends once the host has read the queue empty
+    await release_output(env)
+    if env.model.queues[prio].drop_mode:
+        env.error(f"priority {prio}: the model keeps drop mode with the queue empty")
+    await env.send(packets.roce_sized(QPN, 300, psn=psn + 20, tags=((packets.TPID_CTAG, prio, 10),)))
+    await env.wait_pending(0)
+    await ClockCycles(dut.clk, 300)
+    kinds = classify(env, env.pfc_frames[start:], prio)
+    env.log.info("priority %d: storm PFC frames %s", prio, kinds)
+    if not kinds or kinds[0] != "xoff" or kinds[-1] != "xon" or kinds.count("xon") != 1:
+        env.error(f"priority {prio}: PFC frames {kinds} around the storm, XOFF then one XON expected")
+    count_frames(env, kinds)
+
+
+@cocotb.test()
+async def every_priority_pause_and_storm(dut):
+    """XOFF, refresh and XON, then storm entry and exit, on each of the eight priorities in turn."""
+    env = CovEnv(dut, seed=821)
+    cocotb.start_soon(env.watch_pfc())
+
+    async def body():
+        queue_regs = {}
+        for prio in range(8):
+            queue_regs[(prio, regs.Q_XOFF)] = XOFF
+            queue_regs[(prio, regs.Q_XON)] = XON
+        await env.bring_up(qpns=(QPN,), shared_pool=3000, queue_regs=queue_regs,
+                           port_regs={regs.P_REFRESH: REFRESH})
+        for prio in range(8):
+            filler_prio = 6 if prio == 7 else 7
+            await env.write(regs.port_reg(0, regs.P_CFG), (1 << (8 + prio)) | (filler_prio << 1))
+            await env.write(regs.port_reg(0, regs.P_PAUSE_QUANTA), quanta(prio))
+            await env.write(regs.STRICT_MASK, 1 << filler_prio)
+            await refresh_and_resume(env, prio, 100 * prio)
+            await storm_and_exit(env, prio, 100 * prio + 50)
+            if env.model.drop_stats[prio]["DROPMODE"] != 2:
+                env.error(f"priority {prio}: the model drops {env.model.drop_stats[prio]['DROPMODE']} in drop mode")
+            env.check()
+        await env.finish(qpns=(QPN,), expect_pfc=True)
+
+    await watchdog(body(), 2000000)
