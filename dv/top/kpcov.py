@@ -91,6 +91,15 @@ class CovEnv(KpEnv):
             self.pfc = PortZeroPfc(dut, MAC_WIDTH[num_ports])
         self.pfc_cycles = []
 
+    def _model_receive(self, record):
+        # a frame the test will cut by disabling its port is admitted and then rolled back
+        if getattr(record, "aborted", False):
+            now_us = (self.cycle - self.reset_cycle) // TICK
+            record.outcome = self.model.receive(record.port, record.wire, record.fcs_error, now_us=now_us,
+                                                aborted=True)
+            return
+        super()._model_receive(record)
+
     async def watch_pfc(self):
         """Records the cycle at which each PFC frame of port 0 is complete."""
         seen = 0

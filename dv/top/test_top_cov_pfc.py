@@ -132,3 +132,37 @@ async def every_priority_pause_and_storm(dut):
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 2000000)
+
+
+@cocotb.test()
+async def zero_pause_quanta(dut):
+    """With PAUSE_QUANTA of 0 an XOFF frame has its enable bit and time 0, and is still counted as XOFF."""
+    env = CovEnv(dut, seed=822)
+    cocotb.start_soon(env.watch_pfc())
+    prio = 3
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), shared_pool=3000,
+                           queue_regs={(prio, regs.Q_XOFF): XOFF, (prio, regs.Q_XON): XON},
+                           port_regs={regs.P_REFRESH: REFRESH, regs.P_PAUSE_QUANTA: 0,
+                                      regs.P_CFG: (1 << (8 + prio)) | (7 << 1)},
+                           global_regs={regs.STRICT_MASK: 1 << 7})
+        await pause_queue(env, prio, 0)
+        await ClockCycles(dut.clk, 2 * REFRESH + 200)
+        paused = len(env.pfc_frames)
+        xoff_count = await env.read64(regs.port_stat(0, "PFC_XOFF_FRAMES"))
+        xon_count = await env.read64(regs.port_stat(0, "PFC_XON_FRAMES"))
+        if paused < 3 or xoff_count != paused or xon_count:
+            env.error(f"{paused} PFC frames while paused, counted as {xoff_count} XOFF and {xon_count} XON")
+        await release_output(env)
+        await ClockCycles(dut.clk, 300)
+        for frame in env.pfc_frames:
+            if frame["enables"] != 1 << prio or any(frame["times"]) or any(frame["tail"]):
+                env.error(f"PFC frame {frame}, enable bit {prio} and no pause time expected")
+        if len(env.pfc_frames) != paused + 1:
+            env.error(f"{len(env.pfc_frames) - paused} PFC frames after the drain, one XON expected")
+        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += paused
+        env.model.port_stats[0]["PFC_XON_FRAMES"] += len(env.pfc_frames) - paused
+        await env.finish(qpns=(QPN,), expect_pfc=True)
+
+    await watchdog(body(), 400000)

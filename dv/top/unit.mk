@@ -135,7 +135,7 @@ top_kp4_qchannel.SIGNOFF := yes
 
 # admission outcomes, QP removal under rollback, the CNP FIFO and PFC on every priority,
 # with traffic on port 0 of either build
-COV_TOP_TESTS := cov_admission cov_qp cov_pfc
+COV_TOP_TESTS := cov_admission cov_qp cov_pfc cov_verdicts cov_reset
 
 TESTS += $(addprefix top_,$(COV_TOP_TESTS)) $(addprefix top_kp4_,$(COV_TOP_TESTS))
 
@@ -149,3 +149,19 @@ $(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).SIGNOFF := yes))
+
+# the QP occupancy saturates after about 33,000 cells of jumbo frames, which takes minutes
+# in Python on four ports, so this one runs on Verilator only
+COV_LONG_TOP_TESTS := cov_occupancy
+
+TESTS += $(addprefix top_,$(COV_LONG_TOP_TESTS)) $(addprefix top_kp4_,$(COV_LONG_TOP_TESTS))
+
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_kp4_$(test).TOP := kp_top))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_kp4_$(test).SOURCES := rtl/kp4.f))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_kp4_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_kp4_$(test).MODULE := test_top_$(test)))
+

@@ -1,0 +1,114 @@
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from kpcov import CovEnv
+from kpenv import packets, regs, watchdog
+
+QPN = 0x000F31
+JUMBO = 9000
+
+
+async def disable_in_frame(env, frame, after_beats):
+    record = await env.send(frame)
+    record.aborted = True
+    while env.mac_record is not record:
+        await RisingEdge(env.dut.clk)
+    await ClockCycles(env.dut.clk, after_beats)
+    await env.write(regs.CTRL, env.model.regs[regs.CTRL] & ~1)
+    env.port_up = False
+    if env.mac_record is not record:
+        env.error("the port was disabled after the frame's last beat")
+    await env.wait_mac()
+    await ClockCycles(env.dut.clk, 300)
+    await env.enable()
+    return record
+
+
+@cocotb.test()
+async def port_disabled_after_admission(dut):
+    """A port disabled inside admitted frames ends them with no counter and gives back their cells and charges."""
+    env = CovEnv(dut, seed=841)
+
+    async def body():
+        await env.bring_up(qpns=(QPN,))
+        await env.send(packets.roce_sized(QPN, 1000, psn=1))
+        await env.wait_pending(0)
+        admits = env.model.port_stats[0]["ADMIT"]
+        await disable_in_frame(env, packets.roce_sized(QPN, JUMBO, psn=2), 40)
+        await disable_in_frame(env, packets.udp_sized(JUMBO, seed=3), 60)
+        if env.model.port_stats[0]["ADMIT"] != admits + 2:
+            env.error("the model does not admit the two cut frames")
+        await env.check_counters()
+        await env.check_idle_state(qpns=(QPN,))
+        for psn in range(3, 8):
+            await env.send(packets.roce_sized(QPN, 500 * psn, psn=psn))
+        await env.send(packets.udp_sized(300, seed=9))
+        await env.finish(qpns=(QPN,))
+
+    await watchdog(body(), 300000)
+
+
+def set_ip_length(frame, l3off, delta):
+    data = bytearray(frame)
+    total = int.from_bytes(data[l3off + 2:l3off + 4], "big") + delta
+    data[l3off + 2:l3off + 4] = total.to_bytes(2, "big")
+    data[l3off + 10:l3off + 12] = b"\x00\x00"
+    header = bytes(data[l3off:l3off + 20])
+    checksum = sum((header[i] << 8) | header[i + 1] for i in range(0, 20, 2))
+    while checksum >> 16:
+        checksum = (checksum & 0xFFFF) + (checksum >> 16)
+    data[l3off + 10:l3off + 12] = (~checksum & 0xFFFF).to_bytes(2, "big")
+    return bytes(data)
+
+
+@cocotb.test()
+async def lossless_verdicts_and_outcomes(dut):
+    """Every failed check, an unknown QP, floor and shared admissions under each ALPHA sign, on lossless queues."""
+    env = CovEnv(dut, seed=842)
+    unknown = QPN + 1
+    # priority: (ALPHA field, FLOOR)
+    queues = {0: (0x0, 0), 1: (0xE, 0), 2: (0x2, 0), 3: (0x0, 60)}
+
+    def tagged(prio, length, psn, **options):
+        return packets.roce_sized(QPN, length, psn=psn, tags=((packets.TPID_CTAG, prio, 7),), **options)
+
+    async def body():
+        queue_regs = {}
+        for prio, (alpha, floor) in queues.items():
+            queue_regs[(prio, regs.Q_ALPHA)] = alpha
+            queue_regs[(prio, regs.Q_FLOOR)] = floor
+        await env.bring_up(qpns=(QPN,), queue_regs=queue_regs,
+                           port_regs={regs.P_CFG: (0xFF << 8) | (3 << 1), regs.P_MAX_FRAME: 4000})
+        psn = 0
+        for prio in queues:
+            for length in (200, 1500):
+                await env.send(tagged(prio, length, psn))
+                psn += 1
+        cases = [
+            lambda prio: env.send(tagged(prio, 700, 1), fcs_error=True),
+            lambda prio: env.send(packets.udp_sized(700), fcs_error=True),
+            lambda prio: env.send(tagged(prio, 4500, 2)),
+            lambda prio: env.send(packets.raw_l2(5000)),
+            lambda prio: env.send(tagged(prio, 2000, 3, bad_icrc=True)),
+            lambda prio: env.send(packets.corrupt_ipv4_checksum(tagged(prio, 300, 4), 18)),
+            lambda prio: env.send(packets.corrupt_ipv4_checksum(packets.udp_sized(300), 14)),
+            lambda prio: env.send(set_ip_length(tagged(prio, 300, 5), 18, 2)),
+            lambda prio: env.send(set_ip_length(packets.udp_sized(300), 14, -3)),
+            lambda prio: env.send(packets.roce_sized(unknown, 300, psn=6, tags=((packets.TPID_CTAG, prio, 7),))),
+        ]
+        for prio in (0, 3):
+            for case in cases:
+                record = await case(prio)
+                await env.send(tagged(prio, 100, psn))
+                psn += 1
+                await env.wait_mac()
+                if record.outcome.forwarded:
+                    env.error(f"the model forwards a failing frame: {record.outcome.reason}")
+        await env.wait_pending(0)
+        await disable_in_frame(env, tagged(1, 3990, 50), 30)
+        for prio in queues:
+            await env.send(tagged(prio, 800, psn))
+            psn += 1
+        await env.finish(qpns=(QPN,))
+
+    await watchdog(body(), 400000)
