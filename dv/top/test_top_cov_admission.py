@@ -57,10 +57,11 @@ async def qp_limit_lossy_and_lossless(dut):
         if lossy_entry.occ != limit:
             env.error(f"lossy QP occupancy {lossy_entry.occ} at its limit of {limit}")
 
-        # returned credits open the limit again; credits wait so that none races an admission
+        # returned credits and a raised limit let more in; credits wait so that none races an admission
         await release_output(env)
         env.credit_hold = True
-        for psn in range(10, 12):
+        await env.qp_install(lossy_qp, limit=2 * limit)
+        for psn in range(10, 13):
             await env.send(tagged(lossy_qp, 700, psn, 0))
             await env.send(tagged(lossless_qp, 700, psn, 1))
         await env.finish(qpns=(lossy_qp, lossless_qp))

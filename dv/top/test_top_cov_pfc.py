@@ -1,5 +1,5 @@
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from kpcov import TICK, CovEnv, block_output, check_interrupt, release_output
 from kpenv import packets, regs, watchdog
@@ -166,3 +166,88 @@ async def zero_pause_quanta(dut):
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 400000)
+
+
+async def watch_requests(env, rises):
+    """Cycles at which pfc_req of port 0 rises."""
+    dut = env.dut
+    last = 0
+    while True:
+        await RisingEdge(dut.clk)
+        now = int(dut.pfc_req.value) & 1
+        if now and not last:
+            rises.append(env.cycle)
+        last = now
+
+
+@cocotb.test()
+async def xon_at_refresh_expiry(dut):
+    """One priority leaves XOFF, by losing its CFG.LOSSLESS bit, at cycles around the refresh expiry of another."""
+    env = CovEnv(dut, seed=823)
+    cocotb.start_soon(env.watch_pfc())
+    rises = []
+    cocotb.start_soon(watch_requests(env, rises))
+    held, leaving = 2, 5
+    pause = 0x0777
+    offsets = range(-16, 3)
+
+    def cfg(priorities):
+        return sum(1 << (8 + prio) for prio in priorities) | (7 << 1)
+
+    def tagged(prio, length, psn):
+        return packets.roce_sized(QPN, length, psn=psn, tags=((packets.TPID_CTAG, prio, 10),))
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), shared_pool=3000,
+                           queue_regs={(held, regs.Q_XOFF): XOFF, (held, regs.Q_XON): XON,
+                                       (leaving, regs.Q_XOFF): XOFF, (leaving, regs.Q_XON): XON},
+                           port_regs={regs.P_REFRESH: REFRESH, regs.P_PAUSE_QUANTA: pause,
+                                      regs.P_CFG: cfg((held, leaving))},
+                           global_regs={regs.STRICT_MASK: 1 << 7})
+        await block_output(env)
+        for psn in range(3):
+            await env.send(tagged(held, 700, psn))
+            await env.send(tagged(leaving, 700, 10 + psn))
+        await env.wait_mac()
+
+        psn = 100
+        trials = []
+        for offset in offsets:
+            if offset != offsets[0]:
+                await env.write(regs.port_reg(0, regs.P_CFG), cfg((held, leaving)))
+                await env.send(tagged(leaving, 300, psn))
+                psn += 1
+                await env.wait_mac()
+            if not env.model.queues[leaving].xoff:
+                env.error(f"offset {offset}: the model has priority {leaving} out of XOFF")
+            await ClockCycles(dut.clk, 2 * REFRESH + 100)
+            period = rises[-1] - rises[-2]
+            target = rises[-1] + period + offset
+            start = len(env.pfc_frames)
+            await ClockCycles(dut.clk, target - env.cycle)
+            await env.write(regs.port_reg(0, regs.P_CFG), cfg((held,)))
+            await ClockCycles(dut.clk, REFRESH + 200)
+            frames = env.pfc_frames[start:]
+            xon = [frame for frame in frames if frame["enables"] >> leaving & 1 and not frame["times"][leaving]]
+            trials.append((offset, period, [cycle - target for cycle in rises if cycle > target - 50]))
+            if len(xon) != 1:
+                env.error(f"offset {offset}: {len(xon)} frames carry the XON of priority {leaving}, one expected")
+        env.log.info("trials (offset, refresh period, request rises after the write): %s", trials)
+
+        # the held priority is paused in every frame, refreshed at least every REFRESH cycles
+        paused = len(env.pfc_frames)
+        for frame in env.pfc_frames:
+            if frame["times"][held] != pause or not frame["enables"] >> held & 1:
+                env.error(f"PFC frame {frame} does not pause priority {held}")
+        gaps = [later - earlier for earlier, later in zip(env.pfc_cycles, env.pfc_cycles[1:paused])]
+        if max(gaps) > REFRESH + 100:
+            env.error(f"PFC frames {max(gaps)} cycles apart with priority {held} in XOFF")
+        await release_output(env)
+        await ClockCycles(dut.clk, 300)
+        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        if kinds[paused:] != ["xon"]:
+            env.error(f"PFC frames {kinds[paused:]} after the drain, one XON expected")
+        count_frames(env, kinds)
+        await env.finish(qpns=(QPN,), expect_pfc=True)
+
+    await watchdog(body(), 800000)

@@ -138,4 +138,9 @@ async def credit_return_during_clear(dut):
             env.error("the model does not count the two returns as unknown")
         await env.finish(qpns=(qpn, qpn + 1))
 
+        # removal of an empty QP keeps its generation
+        await env.qp_remove(qpn + 1)
+        await env.check_qps((qpn + 1,))
+        env.check()
+
     await watchdog(body(), 200000)
