@@ -135,7 +135,7 @@ top_kp4_qchannel.SIGNOFF := yes
 
 # admission outcomes, QP removal under rollback, the CNP FIFO and PFC on every priority,
 # with traffic on port 0 of either build
-COV_TOP_TESTS := cov_admission cov_qp cov_pfc cov_verdicts cov_reset
+COV_TOP_TESTS := cov_admission cov_qp cov_pfc cov_verdicts cov_reset cov_limits
 
 TESTS += $(addprefix top_,$(COV_TOP_TESTS)) $(addprefix top_kp4_,$(COV_TOP_TESTS))
 
@@ -150,9 +150,9 @@ $(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).PARAMS := NUM_PORTS=4 MAC
 $(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).SIGNOFF := yes))
 
-# the QP occupancy saturates after about 33,000 cells of jumbo frames, which takes minutes
-# in Python on four ports, so this one runs on Verilator only
-COV_LONG_TOP_TESTS := cov_occupancy
+# the QP occupancy saturates after about 33,000 cells of jumbo frames, and the CNP sweep takes
+# 262,144 cycles, which take minutes with the testbench stepping every cycle, so these run on Verilator only
+COV_LONG_TOP_TESTS := cov_occupancy cov_sweep
 
 TESTS += $(addprefix top_,$(COV_LONG_TOP_TESTS)) $(addprefix top_kp4_,$(COV_LONG_TOP_TESTS))
 
