@@ -57,10 +57,19 @@ async def qp_limit_lossy_and_lossless(dut):
         if lossy_entry.occ != limit:
             env.error(f"lossy QP occupancy {lossy_entry.occ} at its limit of {limit}")
 
+        # a new limit written over the installed QP keeps its occupancy and generation
+        await env.qp_install(lossy_qp, limit=2 * limit)
+        entry = await env.qp_read(lossy_qp & 0xFFF)
+        if (entry.occ, entry.gen, entry.limit) != (limit, lossy_entry.gen, 2 * limit):
+            env.error(f"lossy QP reads {entry} after its limit was raised")
+        record = await env.send(tagged(lossy_qp, 700, 5, 0))
+        await env.wait_mac()
+        if not record.outcome.admitted:
+            env.error("the model drops a frame under the raised limit")
+
         # returned credits and a raised limit let more in; credits wait so that none races an admission
         await release_output(env)
         env.credit_hold = True
-        await env.qp_install(lossy_qp, limit=2 * limit)
         for psn in range(10, 13):
             await env.send(tagged(lossy_qp, 700, psn, 0))
             await env.send(tagged(lossless_qp, 700, psn, 1))

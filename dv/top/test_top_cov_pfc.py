@@ -251,3 +251,68 @@ async def xon_at_refresh_expiry(dut):
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 800000)
+
+
+@cocotb.test()
+async def request_held_for_grant(dut):
+    """A grant with no request is ignored; a crossing while a request waits for its grant rides in that frame."""
+    env = CovEnv(dut, seed=824)
+    cocotb.start_soon(env.watch_pfc())
+    first, second = 3, 4
+    pause = 0x0333
+
+    def tagged(prio, psn):
+        return packets.roce_sized(QPN, 700, psn=psn, tags=((packets.TPID_CTAG, prio, 10),))
+
+    async def body():
+        queue_regs = {}
+        for prio in (first, second):
+            queue_regs[(prio, regs.Q_XOFF)] = XOFF
+            queue_regs[(prio, regs.Q_XON)] = XON
+        await env.bring_up(qpns=(QPN,), shared_pool=3000, queue_regs=queue_regs,
+                           port_regs={regs.P_PAUSE_QUANTA: pause,
+                                      regs.P_CFG: (1 << (8 + first)) | (1 << (8 + second)) | (7 << 1)},
+                           global_regs={regs.STRICT_MASK: 1 << 7})
+
+        # grants with pfc_req low
+        for gap in (3, 17, 40):
+            await ClockCycles(dut.clk, gap)
+            dut.pfc_gnt.value = 1
+            await RisingEdge(dut.clk)
+            dut.pfc_gnt.value = 0
+        for _ in range(100):
+            await RisingEdge(dut.clk)
+            if int(dut.pfc_tvalid.value) & 1:
+                env.error("pfc_tvalid rose after a grant with no request")
+                break
+
+        env.pfc_grant_delay = 1500
+        await block_output(env)
+        for psn in range(3):
+            await env.send(tagged(first, psn))
+        for psn in range(3):
+            await env.send(tagged(second, 10 + psn))
+        await env.wait_mac()
+        await ClockCycles(dut.clk, 2000)
+        if not env.pfc_frames:
+            env.error("no PFC frame after two crossings")
+        else:
+            frame = env.pfc_frames[0]
+            want = 1 << first | 1 << second
+            if frame["enables"] != want or frame["times"][first] != pause or frame["times"][second] != pause:
+                env.error(f"first PFC frame {frame}, both crossings expected in it")
+        paused = len(env.pfc_frames)
+
+        env.pfc_grant_delay = 4
+        await release_output(env)
+        await ClockCycles(dut.clk, 300)
+        later = env.pfc_frames[paused:]
+        for prio in (first, second):
+            if not any(frame["enables"] >> prio & 1 and not frame["times"][prio] for frame in later):
+                env.error(f"no XON of priority {prio} after the drain")
+        if not later or any(later[-1]["times"]):
+            env.error(f"PFC frames after the drain {later}, the last without XOFF expected")
+        count_frames(env, ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames])
+        await env.finish(qpns=(QPN,), expect_pfc=True)
+
+    await watchdog(body(), 400000)

@@ -15,7 +15,7 @@ async def first_beat(env, record):
 
 @cocotb.test()
 async def rollback_after_qp_removed(dut):
-    """A jumbo frame fails its ICRC after its QP was removed, or given a new tag, during the frame."""
+    """A jumbo frame fails its ICRC after its QP was removed, given a new tag, or emptied by a return, during the frame."""
     env = CovEnv(dut, seed=811)
     removed_qp, retagged_qp = 0x000D01, 0x000D02
     successor = retagged_qp + 0x001000
@@ -58,9 +58,24 @@ async def rollback_after_qp_removed(dut):
         model.global_stats["UNCH_GEN_MISMATCH"] += 1
         await env.send(packets.roce_sized(successor, 300, psn=5))
         await env.send(packets.roce_sized(retagged_qp, 300, psn=6))
+
+        # a return above the charge empties the QP, so the rollback after it clamps at zero
+        await env.drain()
+        record = await env.send(packets.roce_sized(successor, JUMBO, psn=7, bad_icrc=True))
+        await first_beat(env, record)
+        await ClockCycles(dut.clk, 30)
+        await env.send_credit(successor, model.qps[successor & 0xFFF].gen, record.outcome.meta.cells + 5)
+        if env.mac_record is not record:
+            env.error("the credit return was taken after the frame's last beat")
+        await env.wait_mac()
+        await ClockCycles(dut.clk, 400)
+        if model.global_stats["CR_UNDERFLOW"] != 1:
+            env.error("the model does not clamp the return")
+        model.int_status = 0
+        await env.write(regs.INT_STATUS, 0x3F)
         await env.finish(qpns=(removed_qp, successor))
-        if model.port_stats[0]["DROP_ICRC"] != 2 or model.port_stats[0]["DROP_UNKNOWN_QP"] != 1:
-            env.error("the model does not see the two ICRC failures and the unknown QP")
+        if model.port_stats[0]["DROP_ICRC"] != 3 or model.port_stats[0]["DROP_UNKNOWN_QP"] != 1:
+            env.error("the model does not see the three ICRC failures and the unknown QP")
         env.check()
 
     await watchdog(body(), 400000)
