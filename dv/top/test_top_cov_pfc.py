@@ -316,3 +316,65 @@ async def request_held_for_grant(dut):
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 400000)
+
+
+def slow_host(interval):
+    """The host takes one beat every interval cycles."""
+    while True:
+        for _ in range(interval - 1):
+            yield True
+        yield False
+
+
+@cocotb.test()
+async def storm_only_without_reads(dut):
+    """A queue held in XOFF while the host keeps reading from it never enters drop mode; once reads stop it does."""
+    env = CovEnv(dut, seed=825)
+    cocotb.start_soon(env.watch_pfc())
+    prio = 6
+    watchdog_us = 3
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), shared_pool=3000,
+                           queue_regs={(prio, regs.Q_XOFF): XOFF, (prio, regs.Q_XON): 0},
+                           port_regs={regs.P_CFG: (1 << (8 + prio)) | (7 << 1), regs.P_HEADROOM: 1000},
+                           global_regs={regs.WATCHDOG_TIME: watchdog_us})
+        # the host output holds at most 16 cells, so a beat every 40 cycles forces a read within 640
+        env.host.set_pause_generator(slow_host(40))
+        env.credit_hold = True
+        for psn in range(30):
+            await env.send(packets.roce_sized(QPN, 700, psn=psn, tags=((packets.TPID_CTAG, prio, 10),)))
+        await env.wait_mac()
+        start = env.cycle
+        storms = 0
+        used = []
+        while env.cycle - start < 3 * watchdog_us * TICK and not storms:
+            await ClockCycles(dut.clk, 100)
+            storms = await env.read64(regs.global_stat("STORM"))
+            used.append((env.cycle, await env.read(regs.BUF_USED), await env.read(regs.CHARGED)))
+        env.log.info("%d packets delivered while slow; (cycle, BUF_USED, CHARGED) went from %s to %s",
+                     env.received, used[0], used[-1])
+        if storms or not env.model.queues[prio].xoff:
+            env.error(f"STORM {storms} {env.cycle - start} cycles into reads of a beat every 40 cycles, "
+                      f"model XOFF {env.model.queues[prio].xoff}")
+
+        # no reads at all
+        env.host.clear_pause_generator()
+        env.host.pause = True
+        start = env.cycle
+        for _ in range(4 * watchdog_us):
+            await ClockCycles(dut.clk, TICK)
+            if await env.read64(regs.global_stat("STORM")):
+                break
+        if env.cycle - start > (watchdog_us + 3) * TICK:
+            env.error(f"no drop mode {env.cycle - start} cycles after the host stopped")
+        env.model.storm(0, prio)
+        await check_interrupt(env, regs.INT_STORM, "STORM")
+        await release_output(env)
+        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        if kinds != ["xoff", "xon"]:
+            env.error(f"PFC frames {kinds}, one XOFF and the XON of drop mode expected")
+        count_frames(env, kinds)
+        await env.finish(qpns=(QPN,), expect_pfc=True)
+
+    await watchdog(body(), 400000)

@@ -1,0 +1,96 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from kpcov import CovEnv, block_output, release_output
+from kpenv import packets, regs, watchdog
+
+QPN = 0x000F61
+FILLER_PRIO = 7
+
+
+def tagged(length, psn, prio, ecn=0):
+    return packets.roce_sized(QPN, length, psn=psn, ecn=ecn, tags=((packets.TPID_CTAG, prio, 4),))
+
+
+@cocotb.test()
+async def xoff_at_its_threshold(dut):
+    """Occupancy equal to FLOOR + XOFF stays out of XOFF; one cell more enters it."""
+    env = CovEnv(dut, seed=881)
+    cocotb.start_soon(env.watch_pfc())
+    prio = 2
+    floor, xoff = 10, 12
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), shared_pool=3000,
+                           queue_regs={(prio, regs.Q_FLOOR): floor, (prio, regs.Q_XOFF): xoff,
+                                       (prio, regs.Q_XON): 4, (FILLER_PRIO, regs.Q_FLOOR): 400},
+                           port_regs={regs.P_CFG: (1 << (8 + prio)) | (FILLER_PRIO << 1), regs.P_HEADROOM: 200},
+                           global_regs={regs.STRICT_MASK: 1 << FILLER_PRIO})
+        await block_output(env)
+
+        # five frames of 4 cells and one of 2 reach FLOOR + XOFF exactly
+        for psn, length in enumerate((200, 200, 200, 200, 200, 64, 64)):
+            await env.send(tagged(length, psn, prio))
+            await env.wait_mac()
+            await ClockCycles(dut.clk, 100)
+            queue = env.model.queues[prio]
+            expected = 1 if queue.xoff else 0
+            if len(env.pfc_frames) != expected:
+                env.error(f"occupancy {queue.occupancy} against {floor + xoff}: {len(env.pfc_frames)} PFC frames, "
+                          f"{expected} expected")
+        if not env.model.queues[prio].xoff or env.model.queues[prio].occupancy != floor + xoff + 2:
+            env.error(f"the model ends at {env.model.queues[prio]}")
+        await release_output(env)
+        await ClockCycles(dut.clk, 300)
+        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        if kinds != ["xoff", "xon"]:
+            env.error(f"PFC frames {kinds}")
+        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += kinds.count("xoff")
+        env.model.port_stats[0]["PFC_XON_FRAMES"] += kinds.count("xon")
+        await env.finish(qpns=(QPN,), expect_pfc=True)
+
+    await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def ecn_judgements_at_their_bounds(dut):
+    """Queue depths below, at and above ECN_MIN and ECN_MAX, then QP occupancies across the QP slope."""
+    env = CovEnv(dut, seed=882)
+    prio = 0
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), shared_pool=3000,
+                           queue_regs={(prio, regs.Q_ECN_MIN): 8, (prio, regs.Q_ECN_MAX): 8,
+                                       (FILLER_PRIO, regs.Q_FLOOR): 400},
+                           port_regs={regs.P_CFG: FILLER_PRIO << 1},
+                           global_regs={regs.STRICT_MASK: 1 << FILLER_PRIO})
+        env.keep_delivered = True
+        await block_output(env)
+        records = []
+        for psn in range(8):
+            records.append(await env.send(tagged(64, psn, prio, ecn=1 + psn % 2)))
+        await env.wait_mac()
+        marks = [record.outcome.meta.mark for record in records]
+        if marks != [False] * 5 + [True] * 3:
+            env.error(f"the model marks {marks} at depths 0 to 14 against 8")
+        await release_output(env)
+
+        # the QP judgement alone, across its slope
+        env.credit_hold = True
+        for offset, value in ((regs.Q_ECN_MIN, 0x7FFF), (regs.Q_ECN_MAX, 0x7FFF)):
+            await env.write(regs.queue_reg(0, prio, offset), value)
+        await env.write(regs.QP_ECN_MIN, 6)
+        await env.write(regs.QP_ECN_MAX, 30)
+        await env.write(regs.QP_ECN_SLOPE, 0x1800)
+        await env.write(regs.COMMIT, 1)
+        records = []
+        for psn in range(20):
+            records.append(await env.send(tagged(64, 100 + psn, prio, ecn=1)))
+        await env.wait_mac()
+        marks = [int(record.outcome.meta.mark) for record in records]
+        env.log.info("QP judgement marks at occupancies 0 to 38: %s", marks)
+        if marks[:3] != [0, 0, 0] or marks[-4:] != [1, 1, 1, 1] or 1 not in marks[3:16] or 0 not in marks[3:16]:
+            env.error(f"the model's QP marks {marks} do not span the slope")
+        await env.finish(qpns=(QPN,))
+
+    await watchdog(body(), 300000)
