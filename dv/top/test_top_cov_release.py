@@ -83,3 +83,51 @@ async def surplus_release_order(dut):
         await env.finish(qpns=(QPN,))
 
     await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def headroom_released_first(dut):
+    """A failed frame charged to headroom gives it back first, so its queue leaves XOFF with shared cells held."""
+    env = CovEnv(dut, seed=903)
+    cocotb.start_soon(env.watch_pfc())
+    prio = 2
+    changes = []
+    env.model.pfc_listener = lambda port, queue_prio, state: changes.append((queue_prio, state))
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), shared_pool=8, alpha=0,
+                           queue_regs={(prio, regs.Q_XOFF): 100, (prio, regs.Q_XON): 50,
+                                       (FILLER_PRIO, regs.Q_FLOOR): 400},
+                           port_regs={regs.P_CFG: (1 << (8 + prio)) | (PRIO << 1), regs.P_HEADROOM: 100},
+                           global_regs={regs.STRICT_MASK: 1 << FILLER_PRIO})
+        env.host.pause = True
+        env.credit_hold = True
+        for psn in range(2):
+            await env.send(tagged(8000, 100 + psn, prio=FILLER_PRIO))
+        await settle(env)
+
+        # 8 shared cells, then 12 headroom cells of a frame that fails its ICRC
+        await env.send(tagged(500, 1, prio=prio))
+        await settle(env)
+        record = await env.send(tagged(740, 2, prio=prio, bad_icrc=True))
+        await settle(env)
+        queue = env.model.queues[prio]
+        if not record.outcome.admitted or changes != [(prio, True), (prio, False)] or queue.shared_used != 8:
+            env.error(f"the model's XOFF changes {changes}, queue {queue}")
+        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        if kinds != ["xoff", "xon"]:
+            env.error(f"PFC frames {kinds}: XOFF at the headroom charge and XON at its release expected")
+
+        # the queue takes headroom again for the next frame
+        await env.send(tagged(300, 3, prio=prio))
+        await settle(env)
+        await release_output(env)
+        await ClockCycles(dut.clk, 300)
+        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        if kinds != ["xoff", "xon", "xoff", "xon"]:
+            env.error(f"PFC frames {kinds} after the drain")
+        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += kinds.count("xoff")
+        env.model.port_stats[0]["PFC_XON_FRAMES"] += kinds.count("xon")
+        await env.finish(qpns=(QPN,), expect_pfc=True)
+
+    await watchdog(body(), 300000)
