@@ -159,3 +159,54 @@ async def credit_return_during_clear(dut):
         env.check()
 
     await watchdog(body(), 200000)
+
+
+@cocotb.test()
+async def generation_wraps(dut):
+    """Eighteen removals and installs, and a new tag, step the 4-bit generation through its wrap."""
+    env = CovEnv(dut, seed=814)
+    qpn = 0x000A31
+
+    async def body():
+        await env.bring_up(qpns=(qpn,))
+        for round_index in range(18):
+            await env.qp_remove(qpn)
+            await env.qp_install(qpn)
+            if round_index % 6 == 5:
+                await env.check_qps((qpn,))
+                await env.send(packets.roce_sized(qpn, 300, psn=round_index))
+                await env.wait_pending(0)
+        retagged = qpn + 0x005000
+        await env.qp_install(retagged)
+        await env.check_qps((retagged,))
+        await env.send(packets.roce_sized(retagged, 300, psn=50))
+        await env.send(packets.roce_sized(qpn, 300, psn=51))
+        await env.finish(qpns=(retagged,))
+
+    await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def override_changed_during_frame(dut):
+    """A priority override written after a frame's admission leaves that frame on the priority it was admitted with."""
+    env = CovEnv(dut, seed=815)
+    qpn = 0x000A41
+
+    async def body():
+        await env.bring_up(qpns=(qpn,))
+        await env.qp_install(qpn, ovr_en=True, ovr_prio=2)
+        record = await env.send(packets.roce_sized(qpn, JUMBO, psn=1))
+        await first_beat(env, record)
+        await ClockCycles(dut.clk, 20)
+        await env.qp_install(qpn, ovr_en=True, ovr_prio=6)
+        if env.mac_record is not record:
+            env.error("the override was written after the frame's last beat")
+        await env.send(packets.roce_sized(qpn, 300, psn=2))
+        await env.qp_install(qpn)
+        await env.send(packets.roce_sized(qpn, 300, psn=3))
+        await env.wait_mac()
+        if record.outcome.meta.qprio != 2:
+            env.error(f"the model schedules the frame on {record.outcome.meta.qprio}")
+        await env.finish(qpns=(qpn,))
+
+    await watchdog(body(), 300000)

@@ -112,3 +112,39 @@ async def lossless_verdicts_and_outcomes(dut):
         await env.finish(qpns=(QPN,))
 
     await watchdog(body(), 400000)
+
+
+@cocotb.test()
+async def failed_frames_marked_and_notified(dut):
+    """Frames that arrive with CE, or are marked, and then fail a check still request a CNP and count their mark."""
+    env = CovEnv(dut, seed=843)
+    qpns = tuple(QPN + 0x10 + index for index in range(8))
+
+    async def body():
+        await env.bring_up(qpns=qpns, queue_regs={(0, regs.Q_ECN_MIN): 0, (0, regs.Q_ECN_MAX): 0},
+                           port_regs={regs.P_CFG: 7 << 1}, global_regs={regs.STRICT_MASK: 1 << 7})
+        env.host.pause = True
+        env.credit_hold = True
+        await env.send(packets.udp_sized(9000, seed=1))
+        await env.send(packets.roce_sized(qpns[0], 1000, psn=1))
+        await env.wait_mac()
+        cases = (
+            (qpns[1], 3, dict(bad_icrc=True), False),
+            (qpns[2], 3, {}, True),
+            (qpns[3], 1, dict(bad_icrc=True), False),
+            (qpns[4], 2, {}, True),
+            (qpns[5], 3, dict(ipv=6, bad_icrc=True), False),
+        )
+        records = []
+        for qpn, ecn, options, fcs_error in cases:
+            records.append(await env.send(packets.roce_sized(qpn, 600, psn=2, ecn=ecn, **options), fcs_error=fcs_error))
+        await env.send(set_ip_length(packets.roce_sized(qpns[6], 600, psn=3, ecn=1), 14, 2))
+        await env.wait_mac()
+        requests = [record.outcome.cnp for record in records]
+        marks = [record.outcome.meta.mark for record in records]
+        env.log.info("model CNP requests %s, marks %s", requests, marks)
+        if not all(requests) or marks != [False, False, True, True, False]:
+            env.error(f"the model's CNP requests {requests} and marks {marks} for the failing frames")
+        await env.finish(qpns=qpns)
+
+    await watchdog(body(), 300000)
