@@ -94,3 +94,42 @@ async def ecn_judgements_at_their_bounds(dut):
         await env.finish(qpns=(QPN,))
 
     await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def lfsr_steps_only_on_admitted_ect(dut):
+    """ECT frames dropped for an unknown QP, the QP limit or the pool do not step the port's LFSR; admitted ones do."""
+    env = CovEnv(dut, seed=883)
+    limited, unknown = QPN + 1, QPN + 2
+    pool_prio = 4
+
+    async def body():
+        # with a pool of 250 cells, ALPHA -8 leaves priority 4 a threshold of 0
+        await env.bring_up(qpns=(QPN,), shared_pool=250,
+                           queue_regs={(0, regs.Q_ECN_MIN): 0, (0, regs.Q_ECN_SLOPE): 250,
+                                       (pool_prio, regs.Q_ALPHA): 0x8, (FILLER_PRIO, regs.Q_FLOOR): 400},
+                           port_regs={regs.P_CFG: FILLER_PRIO << 1},
+                           global_regs={regs.STRICT_MASK: 1 << FILLER_PRIO})
+        await env.qp_install(limited, limit=1)
+        await block_output(env)
+        records = []
+        for index in range(40):
+            ecn = 1 + index % 2
+            records.append(await env.send(packets.roce_sized(QPN, 64, psn=index, ecn=ecn)))
+            await env.send(packets.roce_sized(unknown, 64, psn=index, ecn=ecn))
+            await env.send(packets.roce_sized(limited, 64, psn=index, ecn=ecn))
+            await env.send(tagged(64, index, pool_prio, ecn=ecn))
+            await env.send(packets.roce_sized(QPN, 64, psn=100 + index))
+            if index % 8 == 7:
+                await env.send(packets.roce_sized(QPN, 64, psn=200 + index, ecn=ecn, bad_icrc=True))
+        await env.wait_mac()
+        marks = [int(record.outcome.meta.mark) for record in records]
+        stats = env.model.port_stats[0]
+        drops = (stats["DROP_UNKNOWN_QP"], env.model.drop_stats[0]["QPLIMIT"], env.model.drop_stats[pool_prio]["POOL"])
+        env.log.info("model marks %s, drops %s", "".join(map(str, marks)), drops)
+        if drops != (40, 40, 40) or not 5 < sum(marks) < 35:
+            env.error(f"the model's drops {drops} and marks {marks} do not test the LFSR")
+        await release_output(env)
+        await env.finish(qpns=(QPN, limited))
+
+    await watchdog(body(), 400000)
