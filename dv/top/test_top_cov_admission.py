@@ -135,3 +135,70 @@ async def pool_under_each_alpha_sign(dut):
         await env.finish(qpns=tuple(qpns.values()))
 
     await watchdog(body(), 600000)
+
+
+@cocotb.test()
+async def pool_shrunk_below_its_use(dut):
+    """SHARED_POOL committed below the cells already shared leaves no free pool, never a wrapped one."""
+    env = CovEnv(dut, seed=803)
+    qpn = 0x000B11
+
+    async def body():
+        config = filler_config(shared_pool=200, alpha=3)
+        config["queue_regs"][(2, regs.Q_FLOOR)] = 8
+        await env.bring_up(qpns=(qpn,), **config)
+        await block_output(env)
+        for psn in range(10):
+            await env.send(tagged(qpn, 700, psn, 0))
+        await env.wait_mac()
+        await ClockCycles(dut.clk, 100)
+        shared = sum(queue.shared_used for queue in env.model.queues)
+        await env.write(regs.SHARED_POOL, 50)
+        await env.write(regs.COMMIT, 1)
+
+        # the floor still admits, the shared pool nothing
+        records = [await env.send(tagged(qpn, 200, 20 + psn, prio)) for psn, prio in enumerate((0, 1, 2, 2, 2))]
+        await env.wait_mac()
+        admitted = [record.outcome.admitted for record in records]
+        if shared != 110 or admitted != [False, False, True, True, False]:
+            env.error(f"the model shares {shared} cells and admits {admitted}")
+        await env.check_counters()
+        await env.write(regs.SHARED_POOL, 14000)
+        await env.write(regs.COMMIT, 1)
+        await release_output(env)
+        await env.finish(qpns=(qpn,))
+
+    await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def headroom_shared_by_a_port(dut):
+    """Two lossless priorities of one port draw on one headroom pool; the second finds it used by the first."""
+    env = CovEnv(dut, seed=804)
+    qpn = 0x000B21
+
+    async def body():
+        config = filler_config(lossless=(1 << 1) | (1 << 2), shared_pool=11, alpha=3)
+        config["port_regs"][regs.P_HEADROOM] = 30
+        await env.bring_up(qpns=(qpn,), **config)
+        await block_output(env)
+        records = []
+        # 11 shared cells, then 11 and 11 headroom cells on priority 1, then priority 2 finds 8 left
+        for psn, prio in enumerate((1, 1, 1, 2, 2)):
+            records.append(await env.send(tagged(qpn, 700 if psn < 4 else 400, psn, prio)))
+        await env.wait_mac()
+        await ClockCycles(dut.clk, 100)
+        admitted = [record.outcome.admitted for record in records]
+        hdrm = [env.model.queues[prio].hdrm_used for prio in (1, 2)]
+        if admitted != [True, True, True, False, True] or hdrm != [22, 7]:
+            env.error(f"the model admits {admitted} with headroom {hdrm}")
+        status = await env.read(regs.INT_STATUS)
+        if not status >> regs.INT_LOSSLESS_DROP & 1:
+            env.error(f"INT_STATUS 0x{status:02x} without LOSSLESS_DROP")
+        await env.write(regs.INT_STATUS, 0x3F)
+        await release_output(env)
+        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += sum(1 for frame in env.pfc_frames if any(frame["times"]))
+        env.model.port_stats[0]["PFC_XON_FRAMES"] += sum(1 for frame in env.pfc_frames if not any(frame["times"]))
+        await env.finish(qpns=(qpn,), expect_pfc=True)
+
+    await watchdog(body(), 300000)
