@@ -133,3 +133,51 @@ async def lfsr_steps_only_on_admitted_ect(dut):
         await env.finish(qpns=(QPN, limited))
 
     await watchdog(body(), 400000)
+
+
+def ipv4_header_valid(frame, l3off):
+    header = frame[l3off:l3off + (frame[l3off] & 0xF) * 4]
+    total = sum((header[i] << 8) | header[i + 1] for i in range(0, len(header), 2))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total == 0xFFFF
+
+
+@cocotb.test()
+async def ce_rewrite_under_tags_and_options(dut):
+    """Marked frames with zero to two tags, IPv4 options and IPv6 are delivered with CE and a valid IPv4 checksum."""
+    env = CovEnv(dut, seed=884)
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), queue_regs={(0, regs.Q_ECN_MIN): 0, (0, regs.Q_ECN_MAX): 0},
+                           port_regs={regs.P_CFG: FILLER_PRIO << 1},
+                           global_regs={regs.STRICT_MASK: 1 << FILLER_PRIO, regs.CNP_INTERVAL: 0})
+        env.keep_delivered = True
+        await block_output(env)
+        await env.send(packets.roce_sized(QPN, 300, psn=0))
+        tag_sets = ((), ((packets.TPID_CTAG, 0, 5),), ((packets.TPID_STAG, 0, 5), (packets.TPID_CTAG, 0, 6)))
+        psn = 1
+        for tags in tag_sets:
+            for ipv, words in ((4, 0), (4, 1), (4, 10), (6, 0)):
+                for ecn in (1, 2):
+                    await env.send(packets.roce_sized(QPN, 200 + psn, psn=psn, ipv=ipv, tags=tags, ecn=ecn,
+                                                      options_words=words))
+                    psn += 1
+        await env.wait_mac()
+        await release_output(env)
+        marked = 0
+        for meta, data in env.delivered:
+            if not meta.mark:
+                continue
+            marked += 1
+            l3off = 14 + 4 * ((data[12:14] in (b"\x81\x00", b"\x88\xa8")) + (data[16:18] in (b"\x81\x00", b"\x88\xa8")))
+            if data[l3off] >> 4 == 4:
+                if data[l3off + 1] & 3 != 3 or not ipv4_header_valid(data, l3off):
+                    env.error(f"marked IPv4 packet {meta.psn}: TOS 0x{data[l3off + 1]:02x}, checksum not valid")
+            elif (data[l3off + 1] >> 4) & 3 != 3:
+                env.error(f"marked IPv6 packet {meta.psn}: traffic class not CE")
+        if marked != 24:
+            env.error(f"{marked} marked packets, 24 expected")
+        await env.finish(qpns=(QPN,))
+
+    await watchdog(body(), 300000)
