@@ -378,3 +378,44 @@ async def storm_only_without_reads(dut):
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 400000)
+
+
+@cocotb.test()
+async def pause_fields_changed_in_xoff(dut):
+    """PAUSE_QUANTA and the MAC address written while a priority stays in XOFF appear in the next refresh."""
+    env = CovEnv(dut, seed=826)
+    cocotb.start_soon(env.watch_pfc())
+    prio = 1
+    settings = ((0x0100, 0x02AABBCCDD01), (0x0200, 0x02AABBCCDD02), (0xFFFF, 0x0E1122334455))
+
+    def mac_text(mac):
+        return ":".join(f"{(mac >> (8 * (5 - i))) & 0xFF:02x}" for i in range(6))
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), shared_pool=3000,
+                           queue_regs={(prio, regs.Q_XOFF): XOFF, (prio, regs.Q_XON): XON},
+                           port_regs={regs.P_REFRESH: REFRESH, regs.P_CFG: (1 << (8 + prio)) | (7 << 1)},
+                           global_regs={regs.STRICT_MASK: 1 << 7})
+        seen = []
+        for index, (quanta_value, mac) in enumerate(settings):
+            await env.write(regs.port_reg(0, regs.P_PAUSE_QUANTA), quanta_value)
+            await env.write(regs.port_reg(0, regs.P_MAC_LO), mac & 0xFFFFFFFF)
+            await env.write(regs.port_reg(0, regs.P_MAC_HI), mac >> 32)
+            if index == 0:
+                await pause_queue(env, prio, 0)
+            start = len(env.pfc_frames)
+            await ClockCycles(dut.clk, 2 * REFRESH + 100)
+            frames = env.pfc_frames[start:]
+            seen.append(len(frames))
+            for frame in frames:
+                if frame["times"][prio] != quanta_value or frame["src"] != mac_text(mac):
+                    env.error(f"PFC frame with time 0x{frame['times'][prio]:04x} from {frame['src']}, "
+                              f"0x{quanta_value:04x} from {mac_text(mac)} expected")
+        if min(seen) < 1:
+            env.error(f"PFC frames after each change: {seen}")
+        await release_output(env)
+        await ClockCycles(dut.clk, 300)
+        count_frames(env, ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames])
+        await env.finish(qpns=(QPN,), expect_pfc=True)
+
+    await watchdog(body(), 300000)
