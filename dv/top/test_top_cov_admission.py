@@ -202,3 +202,39 @@ async def headroom_shared_by_a_port(dut):
         await env.finish(qpns=(qpn,), expect_pfc=True)
 
     await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def checks_in_their_order(dut):
+    """An unknown QP is found before the QP limit, and the QP limit before the pool, on lossy and lossless queues."""
+    env = CovEnv(dut, seed=805)
+    lossy_qp, lossless_qp, unknown = 0x000B31, 0x000B32, 0x000B33
+
+    async def body():
+        # ALPHA -8 over a pool of 250 cells leaves a threshold of 0, so the pool check fails
+        config = filler_config(lossless=1 << 1, shared_pool=250)
+        config["port_regs"][regs.P_HEADROOM] = 100
+        for prio in (0, 1):
+            config["queue_regs"][(prio, regs.Q_ALPHA)] = 0x8
+        await env.bring_up(**config)
+        await env.qp_install(lossy_qp, limit=1)
+        await env.qp_install(lossless_qp, limit=1)
+        await block_output(env)
+        records = []
+        for psn in range(3):
+            records.append(await env.send(tagged(unknown, 300, psn, 0, ecn=1)))
+            records.append(await env.send(tagged(lossy_qp, 300, psn, 0, ecn=1)))
+            records.append(await env.send(tagged(unknown, 300, psn, 1, ecn=1)))
+            records.append(await env.send(tagged(lossless_qp, 300, psn, 1, ecn=1 + psn % 2)))
+        await env.wait_mac()
+        reasons = [record.outcome.reason for record in records[:4]]
+        if reasons != ["unknown_qp", "QPLIMIT", "unknown_qp", "ok"] or not records[3].outcome.meta.mark:
+            env.error(f"the model gives {reasons}")
+        if env.model.queues[1].hdrm_used != 3 * records[3].outcome.meta.cells:
+            env.error(f"the model holds {env.model.queues[1].hdrm_used} headroom cells")
+        await release_output(env)
+        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += sum(1 for frame in env.pfc_frames if any(frame["times"]))
+        env.model.port_stats[0]["PFC_XON_FRAMES"] += sum(1 for frame in env.pfc_frames if not any(frame["times"]))
+        await env.finish(qpns=(lossy_qp, lossless_qp), expect_pfc=True)
+
+    await watchdog(body(), 300000)

@@ -370,6 +370,14 @@ async def storm_only_without_reads(dut):
             env.error(f"no drop mode {env.cycle - start} cycles after the host stopped")
         env.model.storm(0, prio)
         await check_interrupt(env, regs.INT_STORM, "STORM")
+
+        # an unknown QP is found before drop mode
+        tags = ((packets.TPID_CTAG, prio, 10),)
+        unknown = await env.send(packets.roce_sized(QPN + 1, 300, psn=40, tags=tags))
+        known = await env.send(packets.roce_sized(QPN, 300, psn=41, tags=tags))
+        await env.wait_mac()
+        if (unknown.outcome.reason, known.outcome.reason) != ("unknown_qp", "DROPMODE"):
+            env.error(f"the model gives {unknown.outcome.reason} and {known.outcome.reason} in drop mode")
         await release_output(env)
         kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
         if kinds != ["xoff", "xon"]:
