@@ -148,3 +148,31 @@ async def failed_frames_marked_and_notified(dut):
         await env.finish(qpns=qpns)
 
     await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def first_failing_check_counts(dut):
+    """A frame failing several checks is counted once, for the first failing check in the table's order."""
+    env = CovEnv(dut, seed=844)
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), port_regs={regs.P_MAX_FRAME: 2000})
+        good = packets.roce_sized(QPN, 600, psn=1)
+        both = packets.corrupt_ipv4_checksum(set_ip_length(packets.roce_sized(QPN, 600, psn=2, bad_icrc=True), 14, 4), 14)
+        cases = [
+            (packets.roce_sized(QPN, 2500, psn=3, bad_icrc=True), True, "oversize"),
+            (packets.roce_sized(QPN, 2500, psn=4), True, "oversize"),
+            (set_ip_length(packets.roce_sized(QPN, 600, psn=5, bad_icrc=True), 14, 4), True, "fcs"),
+            (both, False, "length"),
+            (packets.corrupt_ipv4_checksum(packets.roce_sized(QPN, 600, psn=6, bad_icrc=True), 14), False, "ipcsum"),
+            (bytes(packets.udp_sized(60))[:50] + bytes(4), True, "runt"),
+        ]
+        for frame, fcs_error, reason in cases:
+            record = await env.send(frame, fcs_error=fcs_error)
+            await env.send(good)
+            await env.wait_mac()
+            if record.outcome.reason != reason:
+                env.error(f"the model gives {record.outcome.reason} for a frame whose first failure is {reason}")
+        await env.finish(qpns=(QPN,))
+
+    await watchdog(body(), 300000)
