@@ -7,16 +7,20 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from kpenv import KpEnv, packets, regs
 
 MAC_WIDTH = {1: 512, 4: 128}
+# 25 Gb/s in a 3 ns cycle, and the preamble, SFD and gap of each frame
+PORT_WIRE_BYTES = 9.375
+WIRE_OVERHEAD = 20
 FILLER_LENGTH = 9000
 TICK = 333
 
 
 class PortZeroMac:
-    """Sends frames on port 0 of the MAC bus, a beat whenever tready allows, and leaves the other ports idle."""
+    """Sends frames on port 0 of the MAC bus at the port's line rate and leaves the other ports idle."""
 
-    def __init__(self, dut, width):
+    def __init__(self, dut, width, wire_bytes_per_cycle):
         self.dut = dut
         self.lanes = width // 8
+        self.rate = wire_bytes_per_cycle
         self.frames = deque()
         self.busy = False
         self._idle()
@@ -34,12 +38,19 @@ class PortZeroMac:
 
     async def _run(self):
         dut = self.dut
+        # wire bytes the link has carried and the frames have not used yet
+        credit = float(self.lanes)
         while self.frames:
             frame = self.frames.popleft()
             wire = bytes(frame.tdata)
             fcs_error = int(frame.tuser or 0)
+            credit -= WIRE_OVERHEAD
             for start in range(0, len(wire), self.lanes):
                 beat = wire[start:start + self.lanes]
+                while credit < len(beat):
+                    self._idle()
+                    await RisingEdge(dut.clk)
+                    credit += self.rate
                 last = start + self.lanes >= len(wire)
                 dut.mac_rx_tdata.value = int.from_bytes(beat, "little")
                 dut.mac_rx_tkeep.value = (1 << len(beat)) - 1
@@ -48,8 +59,10 @@ class PortZeroMac:
                 dut.mac_rx_tvalid.value = 1
                 while True:
                     await RisingEdge(dut.clk)
+                    credit = min(credit + self.rate, 2.0 * self.lanes)
                     if int(dut.mac_rx_tready.value) & 1:
                         break
+                credit -= len(beat)
             self._idle()
         self.busy = False
 
@@ -79,7 +92,8 @@ class PortZeroPfc:
 
 
 class CovEnv(KpEnv):
-    """KpEnv on either build, with traffic on port 0 only; in KP4 the other three ports stay idle."""
+    """KpEnv on either build, with traffic on port 0 only; in KP4 the other three ports stay idle and port 0 runs at
+    its 25 Gb/s."""
 
     def __init__(self, dut, seed):
         num_ports = len(dut.mac_rx_tvalid)
@@ -87,7 +101,7 @@ class CovEnv(KpEnv):
         if num_ports > 1:
             dut.mac_rx_tdata.value = 0
             dut.mac_rx_tkeep.value = 0
-            self.mac = PortZeroMac(dut, MAC_WIDTH[num_ports])
+            self.mac = PortZeroMac(dut, MAC_WIDTH[num_ports], PORT_WIRE_BYTES)
             self.pfc = PortZeroPfc(dut, MAC_WIDTH[num_ports])
         self.pfc_cycles = []
 

@@ -238,3 +238,40 @@ async def checks_in_their_order(dut):
         await env.finish(qpns=(lossy_qp, lossless_qp), expect_pfc=True)
 
     await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def admits_by_pool_and_class(dut):
+    """A hundred and more floor admits on a lossy and a lossless queue, with shared and headroom admits beside."""
+    env = CovEnv(dut, seed=806)
+    qpn = 0x000B41
+    floors, shared, held = (0, 1), 2, 3
+
+    async def body():
+        queue_regs = {(prio, regs.Q_FLOOR): 400 for prio in floors}
+        # priority 3 is in XOFF from its first cell and never leaves, so it charges headroom
+        queue_regs[(held, regs.Q_XOFF)] = 0
+        await env.bring_up(qpns=(qpn,), queue_regs=queue_regs,
+                           port_regs={regs.P_CFG: (0xE << 8) | (7 << 1), regs.P_HEADROOM: 1000})
+        for psn in range(120):
+            for prio in floors + (shared, held):
+                await env.send(tagged(qpn, 64, psn, prio))
+        await env.wait_pending(0)
+        stats = env.model.port_stats[0]
+        env.log.info("%d frames admitted by the model", stats["ADMIT"])
+        if stats["ADMIT"] != 480 or not env.model.queues[held].xoff:
+            env.error(f"the model admits {stats['ADMIT']} of 480 frames")
+
+        # a priority that stops being lossless leaves XOFF
+        await env.write(regs.port_reg(0, regs.P_CFG), (0x6 << 8) | (7 << 1))
+        await env.wait_pending(0)
+        await env.send(tagged(qpn, 64, 500, held))
+        await ClockCycles(dut.clk, 300)
+        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += sum(1 for frame in env.pfc_frames if any(frame["times"]))
+        env.model.port_stats[0]["PFC_XON_FRAMES"] += sum(1 for frame in env.pfc_frames if not any(frame["times"]))
+        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        if kinds != ["xoff", "xon"]:
+            env.error(f"PFC frames {kinds}")
+        await env.finish(qpns=(qpn,), expect_pfc=True)
+
+    await watchdog(body(), 400000)

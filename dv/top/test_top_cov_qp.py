@@ -6,6 +6,8 @@ from kpenv import packets, regs, watchdog
 from kpmodel.model import CNP_FIFO_DEPTH
 
 JUMBO = 9000
+# from a frame's first beat until its admission is surely past, on either build
+ADMITTED_CYCLES = 60
 
 
 async def first_beat(env, record):
@@ -29,6 +31,7 @@ async def rollback_after_qp_removed(dut):
         record = await env.send(packets.roce_sized(removed_qp, JUMBO, psn=2, bad_icrc=True))
         generation = env.model.qps[removed_qp & 0xFFF].gen
         await first_beat(env, record)
+        await ClockCycles(dut.clk, ADMITTED_CYCLES)
         await env.qp_remove(removed_qp)
         if env.mac_record is not record:
             env.error("the QP removal finished after the frame's last beat")
@@ -50,6 +53,7 @@ async def rollback_after_qp_removed(dut):
         # a new tag on the same entry: the rollback of the old QP must not touch it
         record = await env.send(packets.roce_sized(retagged_qp, JUMBO, psn=4, bad_icrc=True))
         await first_beat(env, record)
+        await ClockCycles(dut.clk, ADMITTED_CYCLES)
         await env.qp_install(successor)
         if env.mac_record is not record:
             env.error("the new tag was written after the frame's last beat")
@@ -63,7 +67,7 @@ async def rollback_after_qp_removed(dut):
         await env.drain()
         record = await env.send(packets.roce_sized(successor, JUMBO, psn=7, bad_icrc=True))
         await first_beat(env, record)
-        await ClockCycles(dut.clk, 30)
+        await ClockCycles(dut.clk, ADMITTED_CYCLES)
         await env.send_credit(successor, model.qps[successor & 0xFFF].gen, record.outcome.meta.cells + 5)
         if env.mac_record is not record:
             env.error("the credit return was taken after the frame's last beat")
@@ -197,7 +201,7 @@ async def override_changed_during_frame(dut):
         await env.qp_install(qpn, ovr_en=True, ovr_prio=2)
         record = await env.send(packets.roce_sized(qpn, JUMBO, psn=1))
         await first_beat(env, record)
-        await ClockCycles(dut.clk, 20)
+        await ClockCycles(dut.clk, ADMITTED_CYCLES)
         await env.qp_install(qpn, ovr_en=True, ovr_prio=6)
         if env.mac_record is not record:
             env.error("the override was written after the frame's last beat")
