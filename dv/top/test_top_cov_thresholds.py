@@ -181,3 +181,29 @@ async def ce_rewrite_under_tags_and_options(dut):
         await env.finish(qpns=(QPN,))
 
     await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def qp_judgement_only_for_known_qps(dut):
+    """With the QP thresholds at zero, ECT RoCEv2 frames of a known QP are marked and ECT frames of other kinds are not."""
+    env = CovEnv(dut, seed=885)
+
+    async def body():
+        await env.bring_up(qpns=(QPN,), global_regs={regs.QP_ECN_MIN: 0, regs.QP_ECN_MAX: 0})
+        env.keep_delivered = True
+        env.credit_hold = True
+        for psn in range(6):
+            ecn = 1 + psn % 2
+            await env.send(packets.roce_sized(QPN, 200, psn=psn, ecn=ecn))
+            await env.send(packets.udp_sized(200, ecn=ecn, seed=psn))
+            await env.send(packets.udp_sized(200, ipv=6, ecn=ecn, seed=psn))
+            await env.send(packets.roce_sized(QPN, 200, psn=50 + psn, ecn=3))
+        await env.wait_pending(0)
+        marks = [(meta.roce, meta.mark) for meta, _ in env.delivered]
+        roce = [mark for is_roce, mark in marks if is_roce]
+        other = [mark for is_roce, mark in marks if not is_roce]
+        if any(other) or sum(roce) != 5:
+            env.error(f"the model marks RoCEv2 {roce} and other frames {other}")
+        await env.finish(qpns=(QPN,))
+
+    await watchdog(body(), 300000)
