@@ -104,8 +104,8 @@ def read_exclusions(path):
             if len(fields) != 4 or not all(fields):
                 fail(f"{path}:{number}: an exclusion needs a file, a kind, the source text and a reason")
             source, kind, code, reason = fields
-            if kind not in ("line", "branch", "branch if", "branch else", "branch cond_then",
-                            "branch cond_else", "branch case"):
+            if kind not in ("line", "branch", "branch if", "branch elsif", "branch else",
+                            "branch cond_then", "branch cond_else", "branch case"):
                 fail(f"{path}:{number}: unknown kind {kind}")
             entries.append({"file": source, "kind": kind, "text": normal(code), "reason": reason,
                             "where": f"{path}:{number}", "hits": 0})
