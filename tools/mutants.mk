@@ -15,15 +15,16 @@ endif
 endif
 
 # A copy takes the shared venv and ccache but not the runtime model, which the
-# copy would otherwise build first. A failed make in the copy is judged from the
-# run's own files, so its exit status is not used here.
+# copy would otherwise build first, and it builds without coverage, which no row
+# reads. A failed make in the copy is judged from the run's own files, so its exit
+# status is not used here.
 define mutant_run
 .PHONY: mutant-$(1)
 mutant-$(1): | sim-tools mutant-tools
 	@$(PYTHON) $(MUTANT_SCRIPT) prepare $(1) $(MUTANT_DIR)/$(1)
 	@if [ ! -f $(MUTANT_DIR)/$(1)/verdict ]; then \
 	  $(MAKE) --no-print-directory -C $(MUTANT_DIR)/$(1) VENV=$(abspath $(VENV)) \
-	    CCACHE_DIR=$(abspath $(BUILD))/ccache VERILATOR_PRIME= TEST_TIMEOUT=$(MUTANT_TIMEOUT) \
+	    CCACHE_DIR=$(abspath $(BUILD))/ccache VERILATOR_PRIME= SIM_COVERAGE=no TEST_TIMEOUT=$(MUTANT_TIMEOUT) \
 	    run.$(2).verilator > $(MUTANT_DIR)/$(1)/make.log 2>&1 || true; fi
 	@$(PYTHON) $(MUTANT_SCRIPT) judge --jobs $(MUTANT_EQY_JOBS) $(1) $(MUTANT_DIR)/$(1)
 endef
