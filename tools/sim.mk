@@ -20,6 +20,17 @@ VERILATOR_BUILD_FLAGS := --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop
   --assert --timing --timescale $(SIM_TIMESCALE) -Wno-fatal --x-assign unique --x-initial unique
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
+# Line and branch coverage and the checkers' cover points are collected in every
+# Verilator run, each into coverage.dat of its run folder, for make coverage.
+# The cover points of the test plan are bound into the top-level models only.
+SIM_COVERAGE ?= yes
+COVER_POINTS := dv/checkers/covers.f
+ifeq ($(SIM_COVERAGE),yes)
+VERILATOR_BUILD_FLAGS += --coverage-line --coverage-user
+VERILATOR_COVERAGE = +verilator+coverage+file+$(1)/coverage.dat
+sim_covers = $(if $(filter $(RTL_TOP),$($(1).TOP)),-f $(COVER_POINTS))
+endif
+
 # WAVES=1 dumps waveforms into the run folder
 ifneq ($(WAVES),)
 VERILATOR_BUILD_FLAGS += --trace-fst --trace-structs
@@ -48,13 +59,13 @@ $(1).MODEL := $(BUILD)/$$(MODEL_OWNER.$$(call sim_key,$(1)))/verilator
 ifeq ($$($(1).MODEL),$(BUILD)/$(1)/verilator)
 $(BUILD)/$(1)/verilator/config: FORCE | sim-tools
 	@mkdir -p $$(@D)
-	@{ echo '$$(VERILATOR_BUILD_FLAGS) $$(call sim_design_args,$(1))'; verilator --version; cocotb-config --version; } > $$@.new
+	@{ echo '$$(VERILATOR_BUILD_FLAGS) $$(call sim_design_args,$(1)) $$(call sim_covers,$(1))'; verilator --version; cocotb-config --version; } > $$@.new
 	@if cmp -s $$@.new $$@; then rm $$@.new; else mv $$@.new $$@; fi
 
 $(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV) $(VERILATOR_PRIME)
 	@echo "build  $(1)  verilator"
 	@mkdir -p $$(@D) && . $(COCOTB_ENV) && \
-	verilator $$(VERILATOR_BUILD_FLAGS) -Mdir $$(@D) $$(call sim_design_args,$(1)) \
+	verilator $$(VERILATOR_BUILD_FLAGS) -Mdir $$(@D) $$(call sim_design_args,$(1)) $$(call sim_covers,$(1)) \
 	  -LDFLAGS "-Wl,-rpath,$$$$COCOTB_LIB_DIR -L$$$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
 	  $$$$COCOTB_SHARE/lib/verilator/verilator.cpp > $(BUILD)/$(1)/verilator/build.log 2>&1 && \
 	$$(MAKE) -s -C $$(@D) -f Vtop.mk $$(VERILATOR_MAKE_FLAGS) >> $(BUILD)/$(1)/verilator/build.log 2>&1 && touch $$@ && \
@@ -66,10 +77,11 @@ endif
 
 run.$(1).verilator: $$($(1).MODEL)/obj/Vtop FORCE | $(COCOTB_ENV)
 	@mkdir -p $(BUILD)/$(1)/verilator
-	@cd $(BUILD)/$(1)/verilator && rm -f results.xml sim.log rc seconds && date +%s > start
+	@cd $(BUILD)/$(1)/verilator && rm -f results.xml sim.log rc seconds coverage.dat && date +%s > start
 	@. $(COCOTB_ENV) && if [ -x $$< ]; then \
 	  env $$($(1).ENV) COCOTB_TRUST_INERTIAL_WRITES=1 COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1)/verilator/results.xml) \
-	    timeout --kill-after=60 $(TEST_TIMEOUT) $$< $$(call VERILATOR_RUN_FLAGS,$$($(1).SEED)) $$(call VERILATOR_WAVES,$(BUILD)/$(1)/verilator) > $(BUILD)/$(1)/verilator/sim.log 2>&1 \
+	    timeout --kill-after=60 $(TEST_TIMEOUT) $$< $$(call VERILATOR_RUN_FLAGS,$$($(1).SEED)) $$(call VERILATOR_WAVES,$(BUILD)/$(1)/verilator) \
+	    $$(call VERILATOR_COVERAGE,$(abspath $(BUILD)/$(1)/verilator)) > $(BUILD)/$(1)/verilator/sim.log 2>&1 \
 	    && echo 0 > $(BUILD)/$(1)/verilator/rc || echo $$$$? > $(BUILD)/$(1)/verilator/rc; \
 	else echo "model build failed, see $$($(1).MODEL)/build.log" > $(BUILD)/$(1)/verilator/sim.log; echo build > $(BUILD)/$(1)/verilator/rc; fi
 	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(BUILD)/$(1)/verilator/start) )) > $(BUILD)/$(1)/verilator/seconds
