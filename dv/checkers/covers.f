@@ -1,0 +1,7 @@
++incdir+dv/checkers
+dv/checkers/kp_admit_cov.sv
+dv/checkers/kp_admission_cov.sv
+dv/checkers/kp_qpctx_cov.sv
+dv/checkers/kp_ecn_rewrite_cov.sv
+dv/checkers/kp_pfc_port_cov.sv
+dv/checkers/kp_top_cov.sv
