@@ -92,6 +92,13 @@ class Sources:
         text = self.files[path]
         return normal(text[number - 1]) if 0 < number <= len(text) else ""
 
+    def context(self, path, number):
+        """The line with the nearest line above it that is not blank, for lines that repeat."""
+        above = number - 1
+        while above > 0 and not self.line(path, above):
+            above -= 1
+        return f"{self.line(path, above)} >> {self.line(path, number)}"
+
 
 def read_exclusions(path):
     """Entries of four fields separated by ' | ': file, kind, source text, reason."""
@@ -100,7 +107,10 @@ def read_exclusions(path):
         for number, text in enumerate(handle, 1):
             if not text.strip() or text.lstrip().startswith("#"):
                 continue
-            fields = [field.strip() for field in text.rstrip("\n").split(" | ")]
+            # the source text may hold " | " itself, so the reason is split off the end
+            head = text.rstrip("\n").split(" | ", 2)
+            fields = head[:2] + head[2].rsplit(" | ", 1) if len(head) == 3 else head
+            fields = [field.strip() for field in fields]
             if len(fields) != 4 or not all(fields):
                 fail(f"{path}:{number}: an exclusion needs a file, a kind, the source text and a reason")
             source, kind, code, reason = fields
@@ -112,10 +122,10 @@ def read_exclusions(path):
     return entries
 
 
-def excluded(entries, source, kind, arm, text):
+def excluded(entries, source, kind, arm, text, context):
     """A line entry takes line points, a branch entry the arms; a case arm is both."""
     for entry in entries:
-        if entry["file"] != source or entry["text"] != text:
+        if entry["file"] != source or entry["text"] not in (text, context):
             continue
         if entry["kind"] == "line" and kind == "line":
             return entry
@@ -193,7 +203,7 @@ def main():
         arm = fields.get("o", "")
         # Verilator gives a case arm as a line point, so it counts as a line and a branch
         is_branch = kind == "branch" or arm == "case"
-        entry = excluded(entries, source, kind, arm, text)
+        entry = excluded(entries, source, kind, arm, text, sources.context(source, first))
         if kind == "line":
             for number in expand_lines(fields.get("S"), first):
                 line_hits[(source, number)] += count
