@@ -53,12 +53,13 @@ include tools/sim.mk
 include tools/formal.mk
 include tools/mutants.mk
 include tools/synth.mk
+include tools/coverage.mk
 
 .PHONY: lint elab test check-tools clean FORCE
 FORCE:
 
-check-tools: lint-tools elab-tools sim-tools formal-tools mutant-tools
+check-tools: lint-tools elab-tools sim-tools formal-tools mutant-tools coverage-tools
 	@echo "every tool is on PATH"
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/formal $(BUILD)/mutants $(BUILD)/cocotb.env $(addprefix $(BUILD)/,$(ALL_TESTS))
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/cocotb.env $(addprefix $(BUILD)/,$(ALL_TESTS))
