@@ -64,7 +64,7 @@ $(BUILD)/$(1)/verilator/config: FORCE | sim-tools
 
 $(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV) $(VERILATOR_PRIME)
 	@echo "build  $(1)  verilator"
-	@mkdir -p $$(@D) && . $(COCOTB_ENV) && \
+	@rm -rf $$(@D) && mkdir -p $$(@D) && . $(COCOTB_ENV) && \
 	verilator $$(VERILATOR_BUILD_FLAGS) -Mdir $$(@D) $$(call sim_design_args,$(1)) $$(call sim_covers,$(1)) \
 	  -LDFLAGS "-Wl,-rpath,$$$$COCOTB_LIB_DIR -L$$$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
 	  $$$$COCOTB_SHARE/lib/verilator/verilator.cpp > $(BUILD)/$(1)/verilator/build.log 2>&1 && \
