@@ -204,7 +204,9 @@ def main():
         # Verilator gives a case arm as a line point, so it counts as a line and a branch
         is_branch = kind == "branch" or arm == "case"
         entry = excluded(entries, source, kind, arm, text, sources.context(source, first))
-        if kind == "line":
+        # the statements of an if arm belong to its branch point alone, so every point
+        # gives its lines
+        if kind == "line" or fields.get("S"):
             for number in expand_lines(fields.get("S"), first):
                 line_hits[(source, number)] += count
                 if entry:
