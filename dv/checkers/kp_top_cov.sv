@@ -352,8 +352,11 @@ module kp_top_cov #(
     end
   end
 
-  // what was in flight at the clock edge before a reset
+  // What was in flight at the clock edge before a reset. The flags start clear, so the
+  // reset at time zero finds nothing in flight whatever the random start values.
   logic [7:0] busy_q;
+
+  initial busy_q = '0;
 
   always @(posedge clk) begin
     busy_q[RST_FRAME_IN] <= |ig_busy;
