@@ -230,6 +230,61 @@ latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
 ``kp_clock_gate`` (360 in KP1 and 924 in KP4, from ``make synth-kp1`` and
 ``make synth-kp4``), and ``make synth`` fails on any other.
 
+Coverage
+========
+
+Line and branch coverage is measured by Verilator in every run of ``make test``
+and merged over both builds and every unit and top-level test by ``make
+coverage`` (``tools/README.rst``, Coverage). A line is a source line of a
+procedural block under ``rtl/``, and a branch is an arm of an ``if``, a
+``case`` or a conditional operator. The checkers and testbenches are not
+counted. The targets are 90 % of lines and 90 % of branches.
+
+Points that no traffic at the ports can reach are excluded in
+``dv/coverage/exclusions.txt``, each with its reason. The entries by unit:
+
+=============  =======  ===========================================================================
+Unit           Entries  Excluded
+=============  =======  ===========================================================================
+``include``    6        the SECDED column function, which runs only at elaboration
+``kp_csr_pm``  1        the default arm of the queue register write, whose word the decoder refuses
+=============  =======  ===========================================================================
+
+The cover points of the test plan are covergroups in ``dv/checkers/*_cov.sv``,
+bound into ``kp_top`` and its units and compiled into the top-level models
+only. Their minimum hits are in ``dv/coverage/cover_points.txt``.
+
+The whole suite has not yet been run with coverage on. The figures below are
+the report that ``make coverage`` prints, taken over the merged data of the 7
+runs that had finished (``top_kp4_qchannel``, ``top_qchannel``,
+``top_qp_wait``, ``top_rate``, ``top_rate_overload``, ``top_rate_sweep`` and
+``top_stat_wait``). No unit test is among them, so they are not the figures of
+the suite.
+
+================  ============  =======  ===========  =======
+Unit              Lines         Share    Branches     Share
+================  ============  =======  ===========  =======
+``kp_admission``  8 of 8        100.0 %  2 of 2       100.0 %
+``kp_admit``      248 of 252    98.4 %   95 of 98     96.9 %
+``kp_buf``        120 of 122    98.4 %   45 of 48     93.8 %
+``kp_csr_pm``     377 of 417    90.4 %   173 of 202   85.6 %
+``kp_ecn``        85 of 88      96.6 %   18 of 22     81.8 %
+``kp_icrc``       305 of 313    97.4 %   127 of 129   98.4 %
+``kp_ingress``    146 of 172    84.9 %   51 of 58     87.9 %
+``kp_link``       399 of 412    96.8 %   164 of 172   95.3 %
+``kp_parser``     126 of 128    98.4 %   74 of 76     97.4 %
+``kp_pfc``        85 of 89      95.5 %   26 of 28     92.9 %
+``kp_qpctx``      191 of 202    94.6 %   79 of 85     92.9 %
+``kp_sched``      179 of 179    100.0 %  63 of 64     98.4 %
+``lib``           85 of 87      97.7 %   33 of 34     97.1 %
+whole             2354 of 2469  95.3 %   950 of 1018  93.3 %
+================  ============  =======  ===========  =======
+
+In those runs 19 of the 155 cover points reached their minimum. The four
+reset bins that they also show are not counted, because the models of those
+runs sampled the reset at time zero from random start values, which the
+cover module no longer does.
+
 Not run
 =======
 
