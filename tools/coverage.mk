@@ -14,7 +14,7 @@ coverage-tools:
 # make test must have run first; a declared test with no run or no data fails the target
 coverage: | coverage-tools
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
-	@$(if $(SIM_COVERAGE:yes=),echo "error: SIM_COVERAGE=$(SIM_COVERAGE), the runs collect no coverage" >&2; exit 1)
+	@if [ "$(SIM_COVERAGE)" != yes ]; then echo "error: with SIM_COVERAGE=$(SIM_COVERAGE) the runs collect no coverage" >&2; exit 1; fi
 	@$(PYTHON) tools/coverage_report.py inputs --build $(BUILD) $(ALL_TESTS) > $(COVERAGE_DIR)/inputs.txt
 	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$(cat $(COVERAGE_DIR)/inputs.txt) > $(COVERAGE_DIR)/merge.log 2>&1 || \
 	  { cat $(COVERAGE_DIR)/merge.log >&2; echo "error: the merge failed" >&2; exit 1; }
