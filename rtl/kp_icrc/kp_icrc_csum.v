@@ -17,11 +17,10 @@ module kp_icrc_csum (
 
   localparam SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam WORDS = KP_CELL_W / 16;
-  localparam SUM4_W = 18;
-  localparam SUM16_W = 20;
-  localparam SUM32_W = 21;
   localparam ACC_W = 22;
-  localparam GROUPS = WORDS / 4;
+  localparam GROUPS = 4;
+  localparam GROUP_WORDS = WORDS / GROUPS;
+  localparam ROWS = 2 * GROUPS;
 
   input wire clk;
   input wire rst_n;
@@ -33,73 +32,127 @@ module kp_icrc_csum (
   output reg sum_ok;
 
   integer group;
+  integer word;
+  integer row;
 
-  // stage 2: sums of four words
-  reg [GROUPS*SUM4_W-1:0] sum4;
+  // The sum stays in carry-save form until the accumulator, whose adder is
+  // the only carry chain. Every row is ACC_W bits wide and wraps, which is
+  // exact because the sum of a packet's header words fits in ACC_W bits.
+  function [2*ACC_W-1:0] compress;
+    input [ACC_W-1:0] a;
+    input [ACC_W-1:0] b;
+    input [ACC_W-1:0] c;
+    reg [ACC_W-2:0] carry;
+    begin
+      carry = (a[ACC_W-2:0] & b[ACC_W-2:0]) | (a[ACC_W-2:0] & c[ACC_W-2:0]) | (b[ACC_W-2:0] & c[ACC_W-2:0]);
+      compress = {carry, 1'b0, a ^ b ^ c};
+    end
+  endfunction
+
+  // stage 2: each group of eight words to a sum row and a carry row
+  reg [ACC_W-1:0] tree[0:GROUP_WORDS-1];
+  reg [2*ACC_W-1:0] step;
+  reg [ROWS*ACC_W-1:0] group_rows;
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
-      sum4[group*SUM4_W+:SUM4_W] = {2'b00, sum_words[(4*group+0)*16+:16]}
-                                 + {2'b00, sum_words[(4*group+1)*16+:16]}
-                                 + {2'b00, sum_words[(4*group+2)*16+:16]}
-                                 + {2'b00, sum_words[(4*group+3)*16+:16]};
+      for (word = 0; word < GROUP_WORDS; word = word + 1) begin
+        tree[word] = {{(ACC_W - 16) {1'b0}}, sum_words[(GROUP_WORDS*group+word)*16+:16]};
+      end
+
+      // 8 to 6 to 4 to 3 to 2 rows
+      step = compress(tree[0], tree[1], tree[2]);
+      {tree[1], tree[0]} = step;
+      step = compress(tree[3], tree[4], tree[5]);
+      {tree[3], tree[2]} = step;
+      step = compress(tree[0], tree[1], tree[2]);
+      {tree[1], tree[0]} = step;
+      step = compress(tree[3], tree[6], tree[7]);
+      {tree[3], tree[2]} = step;
+      step = compress(tree[0], tree[1], tree[2]);
+      {tree[1], tree[0]} = step;
+      step = compress(tree[0], tree[1], tree[3]);
+      {tree[1], tree[0]} = step;
+
+      group_rows[(2*group)*ACC_W+:ACC_W] = tree[0];
+      group_rows[(2*group+1)*ACC_W+:ACC_W] = tree[1];
     end
   end
 
   reg ic_valid_s2;
   reg [SEL_W-1:0] ic_port_s2;
   reg ic_first_s2;
-  reg [GROUPS*SUM4_W-1:0] ic_sum4_s2;
+  reg [ROWS*ACC_W-1:0] ic_rows_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ic_valid_s2 <= 1'b0;
       ic_port_s2  <= {SEL_W{1'b0}};
       ic_first_s2 <= 1'b0;
-      ic_sum4_s2  <= {(GROUPS * SUM4_W) {1'b0}};
+      ic_rows_s2  <= {(ROWS * ACC_W) {1'b0}};
     end else begin
       ic_valid_s2 <= sum_valid;
       if (sum_valid) begin
         ic_port_s2  <= sum_port;
         ic_first_s2 <= sum_first;
-        ic_sum4_s2  <= sum4;
+        ic_rows_s2  <= group_rows;
       end
     end
   end
 
-  // stage 3: two sums of sixteen words
-  wire [SUM16_W-1:0] sum16_lo = {2'b00, ic_sum4_s2[0*SUM4_W+:SUM4_W]} + {2'b00, ic_sum4_s2[1*SUM4_W+:SUM4_W]}
-                              + {2'b00, ic_sum4_s2[2*SUM4_W+:SUM4_W]} + {2'b00, ic_sum4_s2[3*SUM4_W+:SUM4_W]};
-  wire [SUM16_W-1:0] sum16_hi = {2'b00, ic_sum4_s2[4*SUM4_W+:SUM4_W]} + {2'b00, ic_sum4_s2[5*SUM4_W+:SUM4_W]}
-                              + {2'b00, ic_sum4_s2[6*SUM4_W+:SUM4_W]} + {2'b00, ic_sum4_s2[7*SUM4_W+:SUM4_W]};
+  // stage 3: the eight rows to two
+  reg [ACC_W-1:0] rows[0:ROWS-1];
+  reg [2*ACC_W-1:0] merge;
+  reg [ACC_W-1:0] cell_sum_row;
+  reg [ACC_W-1:0] cell_carry_row;
+
+  always @(*) begin
+    for (row = 0; row < ROWS; row = row + 1) begin
+      rows[row] = ic_rows_s2[row*ACC_W+:ACC_W];
+    end
+
+    // 8 to 6 to 4 to 3 to 2 rows
+    merge = compress(rows[0], rows[1], rows[2]);
+    {rows[1], rows[0]} = merge;
+    merge = compress(rows[3], rows[4], rows[5]);
+    {rows[3], rows[2]} = merge;
+    merge = compress(rows[0], rows[1], rows[2]);
+    {rows[1], rows[0]} = merge;
+    merge = compress(rows[3], rows[6], rows[7]);
+    {rows[3], rows[2]} = merge;
+    merge = compress(rows[0], rows[1], rows[2]);
+    {rows[1], rows[0]} = merge;
+    merge = compress(rows[0], rows[1], rows[3]);
+    cell_sum_row = merge[0+:ACC_W];
+    cell_carry_row = merge[ACC_W+:ACC_W];
+  end
 
   reg ic_valid_s3;
   reg [SEL_W-1:0] ic_port_s3;
   reg ic_first_s3;
-  reg [SUM16_W-1:0] ic_sum_lo_s3;
-  reg [SUM16_W-1:0] ic_sum_hi_s3;
+  reg [ACC_W-1:0] ic_sum_row_s3;
+  reg [ACC_W-1:0] ic_carry_row_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ic_valid_s3  <= 1'b0;
-      ic_port_s3   <= {SEL_W{1'b0}};
-      ic_first_s3  <= 1'b0;
-      ic_sum_lo_s3 <= {SUM16_W{1'b0}};
-      ic_sum_hi_s3 <= {SUM16_W{1'b0}};
+      ic_valid_s3     <= 1'b0;
+      ic_port_s3      <= {SEL_W{1'b0}};
+      ic_first_s3     <= 1'b0;
+      ic_sum_row_s3   <= {ACC_W{1'b0}};
+      ic_carry_row_s3 <= {ACC_W{1'b0}};
     end else begin
       ic_valid_s3 <= ic_valid_s2;
       if (ic_valid_s2) begin
-        ic_port_s3   <= ic_port_s2;
-        ic_first_s3  <= ic_first_s2;
-        ic_sum_lo_s3 <= sum16_lo;
-        ic_sum_hi_s3 <= sum16_hi;
+        ic_port_s3      <= ic_port_s2;
+        ic_first_s3     <= ic_first_s2;
+        ic_sum_row_s3   <= cell_sum_row;
+        ic_carry_row_s3 <= cell_carry_row;
       end
     end
   end
 
   // stage 4: per-port accumulation over the header cells
   wire [NUM_PORTS*ACC_W-1:0] acc_all;
-  wire [SUM32_W-1:0] cell_sum = {1'b0, ic_sum_lo_s3} + {1'b0, ic_sum_hi_s3};
   reg ic_valid_s4;
   reg [SEL_W-1:0] ic_port_s4;
   reg [ACC_W-1:0] acc_s3_port;
@@ -120,7 +173,7 @@ module kp_icrc_csum (
   end
 
   wire [ACC_W-1:0] acc_base = ic_first_s3 ? {ACC_W{1'b0}} : acc_s3_port;
-  wire [ACC_W-1:0] acc_next = acc_base + {1'b0, cell_sum};
+  wire [ACC_W-1:0] acc_next = acc_base + ic_sum_row_s3 + ic_carry_row_s3;
 
 
   always @(posedge clk or negedge rst_n) begin
