@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/kp_icrc
++incdir+rtl/kp_admit
 rtl/lib/kp_clock_gate.v
 rtl/lib/kp_reset_sync.v
 rtl/lib/kp_sync.v
@@ -18,6 +19,8 @@ rtl/kp_icrc/kp_icrc_csum.v
 rtl/kp_icrc/kp_icrc_crc.v
 rtl/kp_icrc/kp_icrc.v
 rtl/kp_qpctx/kp_qpctx.v
+rtl/kp_admit/kp_admit_queue.v
+rtl/kp_admit/kp_admit_decide.v
 rtl/kp_admit/kp_admit.v
 rtl/kp_ecn/kp_ecn.v
 rtl/kp_ecn/kp_ecn_rewrite.v

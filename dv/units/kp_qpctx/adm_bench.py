@@ -486,13 +486,14 @@ class AdmissionBench:
 
     def read_pools(self):
         admit = self.dut.u_admit
+        counters = admit.u_queue
         fu, su, hu = [], [], []
         for q in range(self.nq):
-            block = admit.g_queue[q]
+            block = counters.g_queue[q]
             fu.append(int(block.fu.value))
             su.append(int(block.su.value))
             hu.append(int(block.hu.value))
-        hpu = [int(admit.g_port[p].hpu.value) for p in range(self.ports)]
+        hpu = [int(counters.g_port[p].hpu.value) for p in range(self.ports)]
         return (fu, su, hu, hpu, int(admit.ad_shared_total.value))
 
 

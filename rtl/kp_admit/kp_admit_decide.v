@@ -1,0 +1,219 @@
+module kp_admit_decide (
+    clk,
+    rst_n,
+    qc_he_valid_s2,
+    qc_known_s2,
+    qc_qp_over_s2,
+    ad_roce_s2,
+    ad_qid_s2,
+    ad_n_s2,
+    ad_dropmode_s2,
+    ad_xoff_s2,
+    ad_lossless_s2,
+    ad_cap_room_s2,
+    ad_headroom_s2,
+    ad_r_s2,
+    ad_r_pre_s2,
+    ad_r_byp_s2,
+    ad_key_pre_s2,
+    ad_key_byp_s2,
+    ad_byp_any_s2,
+    ad_byp_port_s2,
+    ad_hpu_pre_s2,
+    ad_hpu_byp_s2,
+    ad_rel_shared1,
+    ad_rel_shared0,
+    ad_rel_total_q,
+    lk_held_cells,
+    cs_shared_pool,
+    ad_charge_s2,
+    ad_charge_shared,
+    ad_charge_hdrm,
+    ad_shared_total,
+    ad_charged_total,
+    ad_enq_valid,
+    ad_enq_qid,
+    ad_enq_hdrm,
+    ad_drop_valid,
+    ad_drop_qid,
+    ad_drop_reason,
+    ad_int_lossless
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "kp_params.vh"
+  `include "kp_records.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam CNT_W = KP_CNT_W;
+  localparam N_W = KP_PKT_CELLS_W;
+  localparam K_W = N_W + 1;
+  localparam OVR_W = CNT_W + 3;
+  localparam WIDE_W = CNT_W + 2;
+  localparam KEY_W = CNT_W + 9;
+  localparam SUM_W = KEY_W + 2;
+  localparam REL_W = 3 * CNT_W + 2 * K_W + 2;
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire qc_he_valid_s2;
+  input wire qc_known_s2;
+  input wire qc_qp_over_s2;
+  input wire ad_roce_s2;
+  input wire [KP_QID_W-1:0] ad_qid_s2;
+  input wire [N_W-1:0] ad_n_s2;
+  input wire ad_dropmode_s2;
+  input wire ad_xoff_s2;
+  input wire ad_lossless_s2;
+  input wire [WIDE_W-1:0] ad_cap_room_s2;
+  input wire [CNT_W-1:0] ad_headroom_s2;
+  input wire [N_W-1:0] ad_r_s2;
+  input wire [N_W-1:0] ad_r_pre_s2;
+  input wire [N_W-1:0] ad_r_byp_s2;
+  input wire [KEY_W:0] ad_key_pre_s2;
+  input wire [KEY_W:0] ad_key_byp_s2;
+  input wire ad_byp_any_s2;
+  input wire ad_byp_port_s2;
+  input wire [CNT_W-1:0] ad_hpu_pre_s2;
+  input wire [CNT_W-1:0] ad_hpu_byp_s2;
+  input wire [K_W-1:0] ad_rel_shared1;
+  input wire ad_rel_shared0;
+  input wire [K_W-1:0] ad_rel_total_q;
+  input wire [CNT_W-1:0] lk_held_cells;
+  input wire [CNT_W-1:0] cs_shared_pool;
+  output wire ad_charge_s2;
+  output wire ad_charge_shared;
+  output wire ad_charge_hdrm;
+  output reg [CNT_W-1:0] ad_shared_total;
+  output reg [CNT_W-1:0] ad_charged_total;
+  output reg ad_enq_valid;
+  output reg [KP_QID_W-1:0] ad_enq_qid;
+  output reg ad_enq_hdrm;
+  output reg ad_drop_valid;
+  output reg [KP_QID_W-1:0] ad_drop_qid;
+  output reg [1:0] ad_drop_reason;
+  output reg ad_int_lossless;
+
+  // verilator lint_off UNUSEDSIGNAL
+  `include "kp_admit_func.vh"
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire ad_r_zero_s2 = (ad_r_s2 == {N_W{1'b0}});
+
+  // cap, against the room left for this charge
+  wire [WIDE_W-1:0] ad_cap_sum_s2 = {2'b00, ad_charged_total} + {2'b00, lk_held_cells};
+  wire ad_cap_fail_s2 = (ad_cap_sum_s2 > ad_cap_room_s2);
+
+  // shared pool with the dynamic threshold
+  // The check is made for both candidates and the forward select comes
+  // last, so the select and its fan-out stay off the carry chain of the loop
+  // through the shared total.
+  wire ad_shared_ok_pre_s2 = shared_check(ad_shared_total, cs_shared_pool, ad_r_pre_s2, ad_key_pre_s2);
+  wire ad_shared_ok_byp_s2 = shared_check(ad_shared_total, cs_shared_pool, ad_r_byp_s2, ad_key_byp_s2);
+  wire ad_shared_ok_s2 = ad_byp_any_s2 ? ad_shared_ok_byp_s2 : ad_shared_ok_pre_s2;
+
+  // headroom, against the room left in the port, for the same candidates
+  wire [CNT_W:0] ad_room_pre_s2 = {1'b0, ad_headroom_s2} - {1'b0, ad_hpu_pre_s2};
+  wire [CNT_W:0] ad_room_byp_s2 = {1'b0, ad_headroom_s2} - {1'b0, ad_hpu_byp_s2};
+  wire ad_hdrm_pre_s2 = !ad_room_pre_s2[CNT_W] &&
+      ({{(CNT_W - N_W) {1'b0}}, ad_r_pre_s2} <= ad_room_pre_s2[CNT_W-1:0]);
+  wire ad_hdrm_port_s2 = !ad_room_byp_s2[CNT_W] &&
+      ({{(CNT_W - N_W) {1'b0}}, ad_r_pre_s2} <= ad_room_byp_s2[CNT_W-1:0]);
+  wire ad_hdrm_byp_s2 = !ad_room_byp_s2[CNT_W] &&
+      ({{(CNT_W - N_W) {1'b0}}, ad_r_byp_s2} <= ad_room_byp_s2[CNT_W-1:0]);
+  wire ad_hdrm_ok_s2 = ad_byp_any_s2 ? ad_hdrm_byp_s2 : ad_byp_port_s2 ? ad_hdrm_port_s2 : ad_hdrm_pre_s2;
+
+  // decision
+  reg ad_admit;
+  reg ad_to_hdrm;
+  reg ad_counted_drop;
+  reg [1:0] ad_reason;
+  reg ad_lossless_drop;
+
+  always @(*) begin
+    ad_admit = 1'b0;
+    ad_to_hdrm = 1'b0;
+    ad_counted_drop = 1'b0;
+    ad_reason = KP_DR_POOL;
+    ad_lossless_drop = 1'b0;
+    if (ad_roce_s2 && !qc_known_s2) begin
+      ad_admit = 1'b0;
+    end else if (ad_dropmode_s2) begin
+      ad_counted_drop = 1'b1;
+      ad_reason = KP_DR_DROPMODE;
+    end else if (ad_cap_fail_s2) begin
+      ad_counted_drop = 1'b1;
+      ad_reason = KP_DR_CAP;
+      ad_lossless_drop = ad_lossless_s2;
+    end else if (qc_qp_over_s2 && !ad_lossless_s2) begin
+      ad_counted_drop = 1'b1;
+      ad_reason = KP_DR_QPLIMIT;
+    end else if (ad_shared_ok_s2 && !(ad_lossless_s2 && ad_xoff_s2)) begin
+      ad_admit = 1'b1;
+    end else if (ad_lossless_s2 && ad_hdrm_ok_s2) begin
+      ad_admit   = 1'b1;
+      ad_to_hdrm = 1'b1;
+    end else begin
+      ad_counted_drop = 1'b1;
+      ad_reason = KP_DR_POOL;
+      ad_lossless_drop = ad_lossless_s2;
+    end
+  end
+
+  assign ad_charge_s2 = qc_he_valid_s2 && ad_admit;
+  assign ad_charge_shared = ad_charge_s2 && !ad_to_hdrm;
+  assign ad_charge_hdrm = ad_charge_s2 && ad_to_hdrm;
+
+  // The shared total takes its own copy of the shared charge, to keep the
+  // fan-out of the decision off its loop.
+  wire ad_st_early_ok = qc_he_valid_s2 && !(ad_roce_s2 && !qc_known_s2) && !ad_dropmode_s2 &&
+      !ad_cap_fail_s2 && !(qc_qp_over_s2 && !ad_lossless_s2) && !(ad_lossless_s2 && ad_xoff_s2);
+  wire ad_st_shared_ok = ad_byp_any_s2 ? ad_shared_ok_byp_s2 : ad_shared_ok_pre_s2;
+  wire ad_st_charge = ad_st_early_ok && ad_st_shared_ok;
+
+  // totals
+  wire [CNT_W-1:0] ad_st_less1 = {{(CNT_W - K_W) {1'b0}}, ad_rel_shared1};
+  wire [CNT_W-1:0] ad_st_less0 = {{(CNT_W - 1) {1'b0}}, ad_rel_shared0};
+  wire [CNT_W-1:0] ad_st_rel = ad_shared_total - ad_st_less1 - ad_st_less0;
+  wire [CNT_W-1:0] ad_st_chg_pre = ad_shared_total + {{(CNT_W - N_W) {1'b0}}, ad_r_pre_s2} -
+      ad_st_less1 - ad_st_less0;
+  wire [CNT_W-1:0] ad_st_chg_byp = ad_shared_total + {{(CNT_W - N_W) {1'b0}}, ad_r_byp_s2} -
+      ad_st_less1 - ad_st_less0;
+  wire [CNT_W-1:0] ad_st_chg = ad_byp_any_s2 ? ad_st_chg_byp : ad_st_chg_pre;
+  wire [CNT_W-1:0] ad_ct_rel = ad_charged_total - {{(CNT_W - K_W) {1'b0}}, ad_rel_total_q};
+  wire [CNT_W-1:0] ad_ct_chg = ad_charged_total + {{(CNT_W - N_W) {1'b0}}, ad_n_s2} -
+      {{(CNT_W - K_W) {1'b0}}, ad_rel_total_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_shared_total  <= {CNT_W{1'b0}};
+      ad_charged_total <= {CNT_W{1'b0}};
+    end else begin
+      ad_shared_total  <= ad_st_charge ? ad_st_chg : ad_st_rel;
+      ad_charged_total <= ad_charge_s2 ? ad_ct_chg : ad_ct_rel;
+    end
+  end
+
+  // enqueue and drop reports, visible with the charge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ad_enq_valid <= 1'b0;
+      ad_enq_qid <= {KP_QID_W{1'b0}};
+      ad_enq_hdrm <= 1'b0;
+      ad_drop_valid <= 1'b0;
+      ad_drop_qid <= {KP_QID_W{1'b0}};
+      ad_drop_reason <= 2'd0;
+      ad_int_lossless <= 1'b0;
+    end else begin
+      ad_enq_valid <= ad_charge_s2;
+      ad_enq_qid <= ad_qid_s2;
+      ad_enq_hdrm <= ad_to_hdrm && !ad_r_zero_s2;
+      ad_drop_valid <= qc_he_valid_s2 && ad_counted_drop;
+      ad_drop_qid <= ad_qid_s2;
+      ad_drop_reason <= ad_reason;
+      ad_int_lossless <= qc_he_valid_s2 && ad_lossless_drop;
+    end
+  end
+
+endmodule
