@@ -423,7 +423,19 @@ module kp_admit (
       ({SPLIT_W{!ad_byp_any_s2}} & ad_split_fwd_pre_s1);
 
   wire [KP_ALPHA_W-1:0] ad_alpha_s1 = cs_alpha[ad_sel_s1*KP_ALPHA_W+:KP_ALPHA_W];
-  wire [KEY_W:0] ad_key_pre_s1 = shared_key(ad_su_rel[ad_sel_s1*CNT_W+:CNT_W], ad_alpha_s1);
+  // an AND-OR select, as for the floor difference, keeps the queues' release
+  // adders ahead of the select
+  reg [CNT_W-1:0] ad_su_rel_s1;
+  integer kq;
+
+  always @(*) begin
+    ad_su_rel_s1 = {CNT_W{1'b0}};
+    for (kq = 0; kq < NQ; kq = kq + 1) begin
+      ad_su_rel_s1 = ad_su_rel_s1 | ({CNT_W{ad_sel_s1 == kq[SEL_W-1:0]}} & ad_su_rel[kq*CNT_W+:CNT_W]);
+    end
+  end
+
+  wire [KEY_W:0] ad_key_pre_s1 = shared_key(ad_su_rel_s1, ad_alpha_s1);
   wire [KEY_W:0] ad_key_chg_s1 = shared_key(ad_su_chg, ad_alpha_s1);
   wire [KEY_W:0] ad_key_rel_s1 = shared_key(ad_su_rel_sel, ad_alpha_s1);
 
