@@ -228,6 +228,7 @@ module kp_top (
   // scheduler
   wire sc_deq_valid;
   wire [KP_QID_W-1:0] sc_deq_qid;
+  wire [NQ-1:0] sc_deq_pick;
   wire sc_rd_room;
   wire sc_cr_valid;
   wire [KP_CR_W-1:0] sc_cr_data;
@@ -493,6 +494,7 @@ module kp_top (
     .ic_vd_data(ic_vd_data),
     .sc_deq_valid(sc_deq_valid),
     .sc_deq_qid(sc_deq_qid),
+    .sc_deq_pick(sc_deq_pick),
     .lk_deq_ready(lk_deq_ready),
     .lk_deq_done(lk_deq_done),
     .lk_deq_qid(lk_deq_qid),
@@ -529,6 +531,7 @@ module kp_top (
     .lk_q_nonempty(lk_q_nonempty),
     .sc_deq_valid(sc_deq_valid),
     .sc_deq_qid(sc_deq_qid),
+    .sc_deq_pick(sc_deq_pick),
     .lk_deq_ready(lk_deq_ready),
     .lk_deq_done(lk_deq_done),
     .lk_deq_qid(lk_deq_qid),

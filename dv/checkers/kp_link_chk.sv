@@ -23,6 +23,7 @@ module kp_link_chk #(
     input logic [14:0] lk_held_cells,
     input logic sc_deq_valid,
     input logic [4:0] sc_deq_qid,
+    input logic [NUM_PORTS*8-1:0] sc_deq_pick,
     input logic lk_deq_ready,
     input logic [NUM_PORTS*8-1:0] lk_q_nonempty,
     input logic lk_deq_done,
@@ -102,6 +103,11 @@ module kp_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_deq_valid |-> lk_deq_ready && lk_q_nonempty[sc_deq_qid[$clog2(NUM_PORTS*8)-1:0]]);
 
+  // the one-hot pick names the same queue as the queue number, and only with a dequeue
+  a_deq_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_deq_pick == (sc_deq_valid ? (NUM_PORTS*8)'(1) << sc_deq_qid[$clog2(NUM_PORTS*8)-1:0] : '0));
+
   a_deq_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       sc_deq_valid && lk_deq_ready |-> ##[1:3] lk_deq_done);
@@ -153,6 +159,7 @@ bind kp_link kp_link_chk #(
     .lk_held_cells(lk_held_cells),
     .sc_deq_valid(sc_deq_valid),
     .sc_deq_qid(sc_deq_qid),
+    .sc_deq_pick(sc_deq_pick),
     .lk_deq_ready(lk_deq_ready),
     .lk_q_nonempty(lk_q_nonempty),
     .lk_deq_done(lk_deq_done),

@@ -6,6 +6,7 @@ module kp_sched_chk #(
     input logic [NQ-1:0] lk_q_nonempty,
     input logic         sc_deq_valid,
     input logic [4:0]   sc_deq_qid,
+    input logic [NQ-1:0] sc_deq_pick,
     input logic         lk_deq_ready,
     input logic         cs_qstopped,
     input logic [511:0] host_tdata,
@@ -59,6 +60,11 @@ module kp_sched_chk #(
   a_cr_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) cs_qstopped |-> !cr_tready);
 
+  // the one-hot pick matches the queue number
+  a_deq_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sc_deq_pick == (sc_deq_valid ? NQ'(1) << (int'(sc_deq_qid) % NQ) : '0));
+
   a_cr_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n) sc_cr_valid && !qc_cr_ready |=> sc_cr_valid);
 
@@ -76,6 +82,7 @@ bind kp_sched kp_sched_chk #(
     .lk_q_nonempty(lk_q_nonempty),
     .sc_deq_valid (sc_deq_valid),
     .sc_deq_qid   (sc_deq_qid),
+    .sc_deq_pick  (sc_deq_pick),
     .lk_deq_ready (lk_deq_ready),
     .cs_qstopped  (cs_qstopped),
     .host_tdata   (host_tdata),

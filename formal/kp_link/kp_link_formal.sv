@@ -142,6 +142,7 @@ module kp_link_formal #(
       .ic_vd_data(vd_data),
       .sc_deq_valid(deq_valid),
       .sc_deq_qid({4'd0, in_deq_queue}),
+      .sc_deq_pick({6'd0, deq_valid && in_deq_queue, deq_valid && !in_deq_queue}),
       .lk_deq_ready(lk_deq_ready),
       .lk_deq_done(lk_deq_done),
       .lk_deq_qid(lk_deq_qid),

@@ -17,6 +17,7 @@ module kp_link_free_formal #(
   localparam int ROW_W = $clog2(ROWS);
   localparam int CNT_W = ROW_W + 1;
   localparam int PUSH_DEPTH = 4;
+  localparam int PI_W = $clog2(PUSH_DEPTH);
   localparam int WAKE_CYCLES = 4;
 
   // reset in the first cycle
@@ -116,7 +117,7 @@ module kp_link_free_formal #(
     for (int r = 0; r < ROWS; r++) begin
       copies[r] = 4'(allocated_q[r]) + 4'(r >= dut.bump_q);
       for (int i = 0; i < 2; i++) copies[r] += 4'(i < dut.head_count_q && dut.head_q[i] == r);
-      for (int i = 0; i < PUSH_DEPTH; i++) copies[r] += 4'(i < dut.push_count_q && dut.push_q[i] == r);
+      for (int i = 0; i < PUSH_DEPTH; i++) copies[r] += 4'(i < dut.push_count_q && dut.push_q[PI_W'(32'(dut.push_rd_q) + i)] == r);
       for (int i = 0; i < ROWS; i++) begin
         copies[r] += 4'(i < dut.stack_count_q && stack_q[i][ROW_W-1:0] == r);
       end

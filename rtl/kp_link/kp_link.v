@@ -23,6 +23,7 @@ module kp_link (
     ic_vd_data,
     sc_deq_valid,
     sc_deq_qid,
+    sc_deq_pick,
     lk_deq_ready,
     lk_deq_done,
     lk_deq_qid,
@@ -105,6 +106,7 @@ module kp_link (
   // dequeue and read
   input wire sc_deq_valid;
   input wire [KP_QID_W-1:0] sc_deq_qid;
+  input wire [NQ-1:0] sc_deq_pick;
   output wire lk_deq_ready;
   output wire lk_deq_done;
   output wire [KP_QID_W-1:0] lk_deq_qid;
@@ -145,6 +147,7 @@ module kp_link (
   wire [NUM_PORTS*CELL_W-1:0] pt_link_prev;
   wire [NUM_PORTS-1:0] pt_held_inc;
   wire [NUM_PORTS*CC_W-1:0] pt_held_dec;
+  wire [NUM_PORTS-1:0] pt_held_void;
   wire [NUM_PORTS-1:0] pt_res_ready;
   wire [NUM_PORTS*CELL_W-1:0] pt_res_head;
   wire [NUM_PORTS*CELL_W-1:0] pt_res_tail;
@@ -184,6 +187,7 @@ module kp_link (
           .pt_link_prev(pt_link_prev[p*CELL_W+:CELL_W]),
           .pt_held_inc(pt_held_inc[p]),
           .pt_held_dec(pt_held_dec[p*CC_W+:CC_W]),
+          .pt_held_void(pt_held_void[p]),
           .pt_res_ready(pt_res_ready[p]),
           .pt_res_head(pt_res_head[p*CELL_W+:CELL_W]),
           .pt_res_tail(pt_res_tail[p*CELL_W+:CELL_W]),
@@ -446,6 +450,7 @@ module kp_link (
       .cm_desc(cm_desc_q),
       .sc_deq_valid(sc_deq_valid),
       .sc_deq_qid(sc_deq_qid),
+      .sc_deq_pick(sc_deq_pick),
       .lk_deq_ready(lk_deq_ready),
       .lk_deq_done(lk_deq_done),
       .lk_deq_qid(lk_deq_qid),
@@ -597,9 +602,43 @@ module kp_link (
   end
 
   wire alloc = bf_wr_valid && bf_wr_write;
-  wire [KP_CNT_W-1:0] used_drop = {{(KP_CNT_W - 1) {1'b0}}, bf_rd_fire} + {{(KP_CNT_W - 1) {1'b0}}, rb_free_valid};
+  // the used count is formed for each net change from the register alone,
+  // and the late strobes only pick one
+  wire [1:0] used_drop = {1'b0, bf_rd_fire} + {1'b0, rb_free_valid};
+  wire used_up = alloc && (used_drop == 2'd0);
+  wire used_down1 = alloc ? (used_drop == 2'd2) : (used_drop == 2'd1);
+  wire used_down2 = !alloc && (used_drop == 2'd2);
+  wire used_same = !used_up && !used_down1 && !used_down2;
+  wire [KP_CNT_W-1:0] used_next = ({KP_CNT_W{used_up}} & (used_q + 1'b1))
+                                | ({KP_CNT_W{used_same}} & used_q)
+                                | ({KP_CNT_W{used_down1}} & (used_q - 1'b1))
+                                | ({KP_CNT_W{used_down2}} & (used_q - {{(KP_CNT_W - 2) {1'b0}}, 2'd2}));
   // an admitted packet that is rolled back holds its cells again until they are freed
   wire [CC_W-1:0] held_back = (rb_add && rs_admit) ? rs_cells : {CC_W{1'b0}};
+
+  // The write, the rollback free and the result pick all settle late. The
+  // held count is therefore added as a carry-select sum: the late terms meet
+  // only the low CC_W bits, and the high bits are formed ahead for each carry
+  // into them (-1, 0 or +1) and for a voided decrement, then picked.
+  localparam HIGH_W = KP_CNT_W - CC_W;
+
+  wire held_inc = |pt_held_inc;
+  wire held_void = |pt_held_void;
+  wire [KP_CNT_W-1:0] held_less = held_q - {{(KP_CNT_W - CC_W) {1'b0}}, held_dec};
+  wire [CC_W-1:0] held_low = held_void ? held_q[CC_W-1:0] : held_less[CC_W-1:0];
+  wire [CC_W+1:0] held_low_sum = {2'b00, held_low} + {2'b00, held_back}
+                               + {{(CC_W + 1) {1'b0}}, held_inc} - {{(CC_W + 1) {1'b0}}, rb_free_valid};
+  wire held_borrow = held_low_sum[CC_W+1];
+  wire held_carry = !held_low_sum[CC_W+1] && held_low_sum[CC_W];
+  wire [HIGH_W-1:0] held_q_high = held_q[KP_CNT_W-1:CC_W];
+  wire [HIGH_W-1:0] held_less_high = held_less[KP_CNT_W-1:CC_W];
+  wire [HIGH_W-1:0] held_high_base = held_void ? held_q_high : held_less_high;
+  wire [HIGH_W-1:0] held_high_up = held_void ? held_q_high + 1'b1 : held_less_high + 1'b1;
+  wire [HIGH_W-1:0] held_high_down = held_void ? held_q_high - 1'b1 : held_less_high - 1'b1;
+  wire [HIGH_W-1:0] held_high = ({HIGH_W{held_carry}} & held_high_up)
+                              | ({HIGH_W{held_borrow}} & held_high_down)
+                              | ({HIGH_W{!held_carry && !held_borrow}} & held_high_base);
+  wire [KP_CNT_W-1:0] held_next = {held_high, held_low_sum[CC_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -607,11 +646,8 @@ module kp_link (
       held_q   <= {KP_CNT_W{1'b0}};
       parity_q <= 1'b0;
     end else begin
-      used_q <= used_q + {{(KP_CNT_W - 1) {1'b0}}, alloc} - used_drop;
-      held_q <= held_q + {{(KP_CNT_W - 1) {1'b0}}, |pt_held_inc}
-              - {{(KP_CNT_W - CC_W) {1'b0}}, held_dec}
-              + {{(KP_CNT_W - CC_W) {1'b0}}, held_back}
-              - {{(KP_CNT_W - 1) {1'b0}}, rb_free_valid};
+      used_q <= used_next;
+      held_q <= held_next;
       parity_q <= |{fl_parity_err, lr_parity_err, qu_parity_err};
     end
   end

@@ -55,6 +55,7 @@ module kp_link_free (
   reg [HC_W-1:0] head_count_q;
   reg [ROW_W-1:0] push_q[0:PUSH_DEPTH-1];
   reg [PC_W-1:0] push_count_q;
+  reg [PI_W-1:0] push_rd_q;
   reg [CNT_W-1:0] stack_count_q;
   reg [CNT_W-1:0] bump_q;
   reg read_pending_q;
@@ -82,7 +83,7 @@ module kp_link_free (
     if (take_read) begin
       insert_row = ram_rdata[ROW_W-1:0];
     end else if (take_push) begin
-      insert_row = push_q[0];
+      insert_row = push_q[push_rd_q];
     end else begin
       insert_row = bump_q[ROW_W-1:0];
     end
@@ -94,7 +95,8 @@ module kp_link_free (
   wire ram_write = access_ok && (push_count_q >= spill_need);
   wire ram_read = access_ok && !push_nonempty && !bump_left && !ram_write
                   && (stack_count_q != {CNT_W{1'b0}}) && (head_next_count != HEAD_FULL);
-  wire [ROW_W-1:0] spill_row = spill_index ? push_q[1] : push_q[0];
+  wire [PI_W-1:0] push_rd_next = push_rd_q + 1'b1;
+  wire [ROW_W-1:0] spill_row = spill_index ? push_q[push_rd_next] : push_q[push_rd_q];
   wire [ROW_W-1:0] ram_addr = ram_write ? stack_count_q[ROW_W-1:0] : stack_count_q[ROW_W-1:0] - 1'b1;
 
   kp_ram_sp #(
@@ -119,21 +121,13 @@ module kp_link_free (
   wire [PC_W-1:0] push_kept = push_count_q - push_drain;
   wire [PC_W-1:0] push_next_count = push_kept + push_in;
 
-  wire [PI_W-1:0] push_slot0 = push_kept[PI_W-1:0];
+  // The push buffer is a ring read from push_rd_q. A drain only moves the
+  // read pointer, so the write slots come from registers alone and the late
+  // drain stays off the entries.
+  wire [PI_W-1:0] push_slot0 = push_rd_q + push_count_q[PI_W-1:0];
   wire [PI_W-1:0] push_slot1 = push_slot0 + {{(PI_W - 1) {1'b0}}, fl_push0_valid};
 
-  integer i;
   always @(posedge clk) begin
-    for (i = 0; i < PUSH_DEPTH - 1; i = i + 1) begin
-      if (push_drain == 2'd1) begin
-        push_q[i] <= push_q[i+1];
-      end
-    end
-    for (i = 0; i < PUSH_DEPTH - 2; i = i + 1) begin
-      if (push_drain == 2'd2) begin
-        push_q[i] <= push_q[i+2];
-      end
-    end
     if (fl_push0_valid) begin
       push_q[push_slot0] <= fl_push0_row;
     end
@@ -153,12 +147,26 @@ module kp_link_free (
   end
 
   // counters; a bank with no allocated cell restarts its list when put to sleep
-  wire [CNT_W-1:0] release_count = {{(CNT_W - 1) {1'b0}}, fl_push0_valid}
-                                 + {{(CNT_W - 1) {1'b0}}, fl_push1_valid};
+  // The pop and the pushes arrive late in the cycle, so every count they can
+  // lead to is formed from the registers alone and they only pick one, by an
+  // AND-OR that synthesis cannot fold back in front of the adders.
+  wire [1:0] release_count = {1'b0, fl_push0_valid} + {1'b0, fl_push1_valid};
+  wire alloc_up = fl_pop && (release_count == 2'd0);
+  wire alloc_down1 = fl_pop ? (release_count == 2'd2) : (release_count == 2'd1);
+  wire alloc_down2 = !fl_pop && (release_count == 2'd2);
+  wire alloc_same = !alloc_up && !alloc_down1 && !alloc_down2;
+  wire [CNT_W-1:0] alloc_next = ({CNT_W{alloc_up}} & (alloc_q + 1'b1))
+                              | ({CNT_W{alloc_same}} & alloc_q)
+                              | ({CNT_W{alloc_down1}} & (alloc_q - 1'b1))
+                              | ({CNT_W{alloc_down2}} & (alloc_q - {{(CNT_W - 2) {1'b0}}, 2'd2}));
+  wire [CNT_W-1:0] stack_next = ({CNT_W{ram_write}} & (stack_count_q + 1'b1))
+                              | ({CNT_W{ram_read}} & (stack_count_q - 1'b1))
+                              | ({CNT_W{!ram_write && !ram_read}} & stack_count_q);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_count_q <= {HC_W{1'b0}};
       push_count_q <= {PC_W{1'b0}};
+      push_rd_q <= {PI_W{1'b0}};
       stack_count_q <= {CNT_W{1'b0}};
       bump_q <= {CNT_W{1'b0}};
       read_pending_q <= 1'b0;
@@ -168,6 +176,7 @@ module kp_link_free (
     end else if (fl_sleep) begin
       head_count_q <= {HC_W{1'b0}};
       push_count_q <= {PC_W{1'b0}};
+      push_rd_q <= {PI_W{1'b0}};
       stack_count_q <= {CNT_W{1'b0}};
       bump_q <= {CNT_W{1'b0}};
       read_pending_q <= 1'b0;
@@ -176,16 +185,13 @@ module kp_link_free (
     end else begin
       head_count_q <= head_next_count;
       push_count_q <= push_next_count;
-      if (ram_write) begin
-        stack_count_q <= stack_count_q + 1'b1;
-      end else if (ram_read) begin
-        stack_count_q <= stack_count_q - 1'b1;
-      end
+      push_rd_q <= push_rd_q + push_drain[PI_W-1:0];
+      stack_count_q <= stack_next;
       if (take_bump) begin
         bump_q <= bump_q + 1'b1;
       end
       read_pending_q <= ram_read;
-      alloc_q <= alloc_q + {{(CNT_W - 1) {1'b0}}, fl_pop} - release_count;
+      alloc_q <= alloc_next;
       room_q <= push_next_count <= PUSH_ROOM;
       parity_err_q <= read_pending_q && ^ram_rdata;
     end

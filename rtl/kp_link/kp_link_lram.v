@@ -138,14 +138,30 @@ module kp_link_lram (
       .gate_clk(buf_clk)
   );
 
-  always @(posedge buf_clk) begin
-    if (lr_wr_en) begin
-      buf_row_q[wr_ptr_q]  <= lr_wr_row;
-      buf_data_q[wr_ptr_q] <= lr_wr_data;
+  // The link write settles late, so each entry compares the write pointer
+  // and the pointer after it with its own index ahead of time, and the write
+  // only picks the comparison.
+  wire [BI_W-1:0] wr_ptr_after = wr_ptr_q + 1'b1;
+  reg [BUF_DEPTH-1:0] slot1_hit;
+  reg [BUF_DEPTH-1:0] slot2_hit;
+  integer w;
+
+  always @(*) begin
+    for (w = 0; w < BUF_DEPTH; w = w + 1) begin
+      slot1_hit[w] = lr_wr_en && (wr_ptr_q == w[BI_W-1:0]);
+      slot2_hit[w] = lr_wr2_en && (lr_wr_en ? (wr_ptr_after == w[BI_W-1:0]) : (wr_ptr_q == w[BI_W-1:0]));
     end
-    if (lr_wr2_en) begin
-      buf_row_q[buf_slot2]  <= lr_wr2_row;
-      buf_data_q[buf_slot2] <= lr_wr2_data;
+  end
+
+  always @(posedge buf_clk) begin
+    for (w = 0; w < BUF_DEPTH; w = w + 1) begin
+      if (slot2_hit[w]) begin
+        buf_row_q[w]  <= lr_wr2_row;
+        buf_data_q[w] <= lr_wr2_data;
+      end else if (slot1_hit[w]) begin
+        buf_row_q[w]  <= lr_wr_row;
+        buf_data_q[w] <= lr_wr_data;
+      end
     end
   end
 

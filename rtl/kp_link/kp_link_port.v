@@ -19,6 +19,7 @@ module kp_link_port (
     pt_link_prev,
     pt_held_inc,
     pt_held_dec,
+    pt_held_void,
     pt_res_ready,
     pt_res_head,
     pt_res_tail,
@@ -64,6 +65,7 @@ module kp_link_port (
   output wire [CELL_W-1:0] pt_link_prev;
   output wire pt_held_inc;
   output wire [CC_W-1:0] pt_held_dec;
+  output wire pt_held_void;
   output wire pt_res_ready;
   output wire [CELL_W-1:0] pt_res_head;
   output wire [CELL_W-1:0] pt_res_tail;
@@ -156,8 +158,15 @@ module kp_link_port (
     end
   end
 
+  // An admitted packet still being written stops holding its cells. The cell
+  // written in the same cycle is left out of both the increment and the
+  // decrement, and a packet that starts in this cycle voids the decrement,
+  // so the late write only reaches single-bit terms of the held count.
+  wire dec_cur_admit = dec_for_cur && dec_admit;
+
   assign pt_held_dec = (dec_for_und && dec_admit) ? und_data
-                     : (dec_for_cur && dec_admit) ? held_next : {CC_W{1'b0}};
+                     : dec_cur_admit ? held_q : {CC_W{1'b0}};
+  assign pt_held_void = dec_cur_admit && fresh;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,7 +302,7 @@ module kp_link_port (
   assign pt_rej = rej_q;
   assign pt_link_en = written && has_prev;
   assign pt_link_prev = tail_q;
-  assign pt_held_inc = held_inc;
+  assign pt_held_inc = held_inc && !dec_cur_admit;
   assign pt_res_ready = pend_valid && dec_fifo_valid && vd_fifo_valid;
   assign pt_res_head = pend_data[CELL_W-1:0];
   assign pt_res_tail = pend_data[CELL_W+:CELL_W];

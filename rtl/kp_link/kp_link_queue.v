@@ -9,6 +9,7 @@ module kp_link_queue (
     cm_desc,
     sc_deq_valid,
     sc_deq_qid,
+    sc_deq_pick,
     lk_deq_ready,
     lk_deq_done,
     lk_deq_qid,
@@ -56,6 +57,7 @@ module kp_link_queue (
   input wire [PD_W-1:0] cm_desc;
   input wire sc_deq_valid;
   input wire [KP_QID_W-1:0] sc_deq_qid;
+  input wire [NQ-1:0] sc_deq_pick;
   output wire lk_deq_ready;
   output wire lk_deq_done;
   output wire [KP_QID_W-1:0] lk_deq_qid;
@@ -77,6 +79,7 @@ module kp_link_queue (
   wire [NQ-1:0] single_all;
   wire [NQ-1:0] fwd_all;
   wire [NQ*BANKS-1:0] read_bank_all;
+  wire [NQ-1:0] tail_leave_all;
 
   reg ready_q;
   reg deq1_valid_q;
@@ -99,15 +102,26 @@ module kp_link_queue (
   wire [BANKS-1:0] dr_busy;
 
   // dequeue request
+  // The heads are picked by the one-hot pick, each bit of which reaches only
+  // its own queue, and the queue number selects only what is registered.
   wire [QI_W-1:0] deq_index = sc_deq_qid[QI_W-1:0];
   wire [QI_W-1:0] cm_index = cm_qid[QI_W-1:0];
   wire deq_fire = sc_deq_valid && ready_q;
-  wire [CELL_W-1:0] deq_head = head_all[deq_index*CELL_W+:CELL_W];
-  wire deq_single = single_all[deq_index];
+  reg [CELL_W-1:0] deq_head;
+  integer hq;
+
+  always @(*) begin
+    deq_head = {CELL_W{1'b0}};
+    for (hq = 0; hq < NQ; hq = hq + 1) begin
+      deq_head = deq_head | ({CELL_W{sc_deq_pick[hq]}} & head_all[hq*CELL_W+:CELL_W]);
+    end
+  end
+
+  wire deq_single = |(sc_deq_pick & single_all);
   wire [BANK_W-1:0] deq_bank = deq_head[CELL_W-1:ROW_W];
 
   // a row whose write still waits in the write register is taken from there, not read
-  wire deq_fwd = write_valid_q && fwd_all[deq_index];
+  wire deq_fwd = write_valid_q && (|(sc_deq_pick & fwd_all));
 
   // descriptor of the dequeued packet, one cycle later
   wire [WORD_W-1:0] desc_word = deq1_fwd_q ? deq1_fwd_word_q : dr_rd_data[deq1_bank_q*WORD_W+:WORD_W];
@@ -117,7 +131,7 @@ module kp_link_queue (
 
   // commit: the old tail's descriptor is written unless that tail leaves now
   wire cm_had = valid_q[cm_index];
-  wire cm_tail_leaves = deq_fire && deq_single && (sc_deq_qid == cm_qid);
+  wire cm_tail_leaves = |tail_leave_all;
   wire desc_write = cm_valid && cm_had && !cm_tail_leaves;
   wire [CELL_W-1:0] cm_old_tail = tail_head_all[cm_index*CELL_W+:CELL_W];
   wire [BANK_W-1:0] write_bank = write_cell_q[CELL_W-1:ROW_W];
@@ -140,7 +154,7 @@ module kp_link_queue (
   generate
     for (q = 0; q < NQ; q = q + 1) begin : g_queue
       wire commit = cm_valid && (cm_qid == q);
-      wire leave_single = deq_fire && deq_single && (sc_deq_qid == q);
+      wire leave_single = ready_q && sc_deq_pick[q] && single_all[q];
       wire follow = head_follow && (deq1_qid_q == q);
       wire tail_clk;
       reg [CELL_W-1:0] head_q;
@@ -184,13 +198,14 @@ module kp_link_queue (
       // compared per queue so that the dequeue index only picks the result
       assign single_all[q] = head_q == tail_head_q;
       assign fwd_all[q] = head_q == write_cell_q;
+      assign tail_leave_all[q] = leave_single && commit;
 
       // the bank a dequeue of this queue would read, ahead of the pick
       wire needs_read = !single_all[q] && !(write_valid_q && fwd_all[q]);
       wire [BANK_W-1:0] head_bank = head_q[CELL_W-1:ROW_W];
       genvar rb;
       for (rb = 0; rb < BANKS; rb = rb + 1) begin : g_read_bank
-        assign read_bank_all[q*BANKS+rb] = needs_read && (head_bank == rb) && (deq_index == q);
+        assign read_bank_all[q*BANKS+rb] = needs_read && (head_bank == rb) && sc_deq_pick[q];
       end
     end
   endgenerate
@@ -222,7 +237,7 @@ module kp_link_queue (
           .rst_n(rst_n),
           .dr_sleep(bf_bank_sleep[b]),
           .dr_bank_awake(bf_bank_awake[b]),
-          .dr_rd_en(deq_fire && bank_read[b]),
+          .dr_rd_en(ready_q && bank_read[b]),
           .dr_rd_row(deq_head[ROW_W-1:0]),
           .dr_rd_data(dr_rd_data[b*WORD_W+:WORD_W]),
           .dr_wr_en(write_valid_q && (write_bank == b)),

@@ -96,6 +96,11 @@ module kp_link_roll (
     end
   endgenerate
 
+  // the free is late, so both counts are formed and it only picks one
+  wire [KP_CNT_W-1:0] count_add = rb_add_valid ? {{(KP_CNT_W - CC_W) {1'b0}}, rb_add_cells} : {KP_CNT_W{1'b0}};
+  wire [KP_CNT_W-1:0] count_next = ({KP_CNT_W{free}} & (count_q + count_add - 1'b1))
+                                 | ({KP_CNT_W{!free}} & (count_q + count_add));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= {KP_CNT_W{1'b0}};
@@ -103,8 +108,7 @@ module kp_link_roll (
       link_sel_q <= {BANKS{1'b0}};
       walk_block_q <= {BANKS{1'b0}};
     end else begin
-      count_q <= count_q - {{(KP_CNT_W - 1) {1'b0}}, free}
-               + (rb_add_valid ? {{(KP_CNT_W - CC_W) {1'b0}}, rb_add_cells} : {KP_CNT_W{1'b0}});
+      count_q <= count_next;
       follow_q <= free && need_link;
       link_sel_q <= rb_link_en & rb_link_grant;
       // with a backlog, a link read that lost to the walker wins the next cycle

@@ -4,6 +4,7 @@ module kp_sched (
   lk_q_nonempty,
   sc_deq_valid,
   sc_deq_qid,
+  sc_deq_pick,
   lk_deq_ready,
   lk_deq_done,
   lk_deq_qid,
@@ -50,6 +51,7 @@ module kp_sched (
   input wire [NQ-1:0] lk_q_nonempty;
   output wire sc_deq_valid;
   output wire [KP_QID_W-1:0] sc_deq_qid;
+  output wire [NQ-1:0] sc_deq_pick;
   input wire lk_deq_ready;
   input wire lk_deq_done;
   input wire [KP_QID_W-1:0] lk_deq_qid;
@@ -114,6 +116,7 @@ module kp_sched (
     .cs_drr_quantum(cs_drr_quantum),
     .sc_deq_valid(sc_deq_valid),
     .sc_deq_qid(sc_deq_qid),
+    .sc_deq_pick(sc_deq_pick),
     .sc_arb_busy(sc_arb_busy)
   );
 

@@ -10,6 +10,7 @@ module kp_sched_arb (
   cs_drr_quantum,
   sc_deq_valid,
   sc_deq_qid,
+  sc_deq_pick,
   sc_arb_busy
 );
 
@@ -42,6 +43,7 @@ module kp_sched_arb (
   input wire [KP_PRIOS*QUANTUM_W-1:0] cs_drr_quantum;
   output wire sc_deq_valid;
   output wire [KP_QID_W-1:0] sc_deq_qid;
+  output reg [NQ-1:0] sc_deq_pick;
   output wire sc_arb_busy;
 
   integer q;
@@ -235,6 +237,21 @@ module kp_sched_arb (
 
   wire sc_take = lk_deq_ready && sc_sel_found;
   wire [KP_QID_W-1:0] sc_take_qid = {sc_sel_port, sc_sel_prio};
+
+  // The pick also leaves as one bit per queue, formed from the one-hot class
+  // and that class's port, so that each queue head in the link unit has its
+  // own select and no net fans out to all of them.
+  // verilator lint_off UNUSEDSIGNAL
+  integer pick_port;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(*) begin
+    for (q = 0; q < NQ; q = q + 1) begin
+      pick_port = q / KP_PRIOS;
+      sc_deq_pick[q] = sc_take && sc_sel_class[q%KP_PRIOS] &&
+        (sc_class_port[(q%KP_PRIOS)*KP_PORT_W+:KP_PORT_W] == pick_port[KP_PORT_W-1:0]);
+    end
+  end
   wire [KP_PRIO_W-1:0] sc_done_prio = lk_deq_qid[KP_PRIO_W-1:0];
 
   // deficit and pending update

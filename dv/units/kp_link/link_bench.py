@@ -109,7 +109,7 @@ class LinkBench:
         for name in ("bf_wr_valid", "bf_wr_write", "bf_wr_cell", "bf_wr_port", "bf_wr_first",
                      "bf_wr_last", "bf_wr_bytes", "bf_wr_err", "bf_wr_nofree", "bf_bank_sleep",
                      "ad_dec_valid", "ad_dec_data", "ic_vd_valid", "ic_vd_data", "sc_deq_valid",
-                     "sc_deq_qid", "sc_rd_room", "bf_rd_ready", "bf_rd_fire", "bf_rd_cell",
+                     "sc_deq_qid", "sc_deq_pick", "sc_rd_room", "bf_rd_ready", "bf_rd_fire", "bf_rd_cell",
                      "bf_rd_rl", "qc_unch_ready"):
             getattr(d, name).value = 0
         d.bf_bank_awake.value = self.awake_mask()
@@ -286,6 +286,7 @@ class LinkBench:
             self.last_qid = deq
         d.sc_deq_valid.value = int(deq is not None)
         d.sc_deq_qid.value = deq if deq is not None else 0
+        d.sc_deq_pick.value = (1 << deq) if deq is not None else 0
 
         # decisions and verdicts, one of each a cycle at most
         dec = None
