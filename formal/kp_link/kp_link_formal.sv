@@ -270,8 +270,8 @@ module kp_link_formal #(
   assign head_row[1][0] = dut.g_bank[1].u_free.head_q[0];
   assign head_row[1][1] = dut.g_bank[1].u_free.head_q[1];
   for (genvar i = 0; i < PUSH_DEPTH; i++) begin : g_push
-    assign push_row[0][i] = dut.g_bank[0].u_free.push_q[i];
-    assign push_row[1][i] = dut.g_bank[1].u_free.push_q[i];
+    assign push_row[0][i] = dut.g_bank[0].u_free.push_q[2'(dut.g_bank[0].u_free.push_rd_q + 2'(i))];
+    assign push_row[1][i] = dut.g_bank[1].u_free.push_q[2'(dut.g_bank[1].u_free.push_rd_q + 2'(i))];
   end
 
   logic [3:0] copies[CELLS];
