@@ -59,24 +59,41 @@ the asynchronous resets, whose tree is built in layout.
 Run                Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                                     (ps)      (ps)       WNS (ps)  TNS (ps)
 =================  =======  =========  ===========  ========  =========  ========  ========
-KP1                146,920  44,357     573,552      37        628        -94       -176
-KP4                239,555  75,349     590,400      12        598        -106      -1,595
-Admission, KP1     16,080   2,897      11,176       463       825        358       0
-Admission, KP4     30,696   4,722      13,253       67        519        -111      -636
+KP1                148,585  44,378     573,687      13        685        64        0
+KP4                242,982  75,370     590,915      104       662        142       0
+Admission, KP1     16,459   2,912      11,236       385       837        348       0
+Admission, KP4     34,157   4,737      13,739       408       743        283       0
 =================  =======  =========  ===========  ========  =========  ========  ========
 
-Each row was measured by its own target: ``make synth-kp1``, ``make synth-kp4``,
-``make synth-admission_kp1`` and ``make synth-admission_kp4``, and
-``build/synth/summary.txt`` was written from the four runs by the summary script
-that ``make synth`` calls. The ``fakeram7_2048x39`` and
-``fakeregfile_128x64`` macros take most of the area. Setup counts as met only
-where the estimate and the fan-out figure both meet the clock. Every run meets
-the estimate, and only the admission pipeline of KP1 alone also meets the
-fan-out figure. The estimate keeps little margin because the tool spends spare
-time on area. Paths within about 200 ps of the clock moved by up to that much
-between runs on nearly the same RTL (the checksum stage of ``u_icrc``, whose RTL
-did not change, was between -94 ps and 187 ps), so a figure near zero can
-change sign on an unrelated edit.
+All four rows come from one run of ``make synth``, which runs
+``make synth-kp1``, ``make synth-kp4``, ``make synth-admission_kp1`` and
+``make synth-admission_kp4`` and writes ``build/synth/summary.txt`` from them.
+The ``fakeram7_2048x39`` and ``fakeregfile_128x64`` macros take most of the
+area. Setup counts as met only where the estimate and the fan-out figure both
+meet the clock, and every run meets both.
+
+Paths within about 200 ps of the clock moved by up to that much between runs
+on nearly the same RTL. While the free lists were changed, the worst
+``kp_link`` path of KP1 by the fan-out figure was between -161 ps and 350 ps
+over six runs, and the shared total of the admission pipeline in KP4 was
+between 95 ps and 320 ps. A figure near zero can therefore change sign on an unrelated
+edit, and paths within 150 ps of the clock on either figure were taken apart
+(Timing structure) until only those below were left.
+
+=====  ==========  =======  ===========================================  ===========================================
+Build  Figure      Slack    Path                                         Reason it is left
+                   (ps)
+=====  ==========  =======  ===========================================  ===========================================
+KP1    Estimate    13       ``u_buf.u_sleep.bf_sleep_q`` to the free     The bank sleep state passes through the
+                            list RAM's write data in ``u_link``          buffer unit's write-bank pick before it
+                                                                         reaches the free list's pop and spill
+KP1    Fan-out     64       ``u_buf.u_sleep.bf_sleep_q`` to              As above
+                            ``u_link.g_bank[6].u_free.stack_count_q``
+KP4    Estimate    104      ``u_buf.u_sleep.bf_sleep_q`` to the link     As above, through the link write of the
+                            write buffer, ``u_link.g_bank[3].u_lram``    arriving cell
+KP4    Fan-out     142      ``u_ingress.g_port[0].u_port.state_q`` to    In the ingress unit, which was not
+                            ``u_ingress.ig_cell_bytes``                  changed here
+=====  ==========  =======  ===========================================  ===========================================
 
 Units
 =====
@@ -89,34 +106,25 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_icrc         3 of 2,734       -94       0 of 3,945       122
-u_admission    0 of 6,177       178       18 of 9,899      -106
-u_link         0 of 16,841      55        21 of 32,660     -28
-u_sched        0 of 3,245       246       0 of 3,285       297
-u_csr_pm       0 of 8,873       282       0 of 26,366      289
-u_ingress      0 of 2,227       1,220     0 of 5,771       459
-u_pfc          0 of 461         1,021     0 of 1,834       550
-u_parser       0 of 1,261       1,297     0 of 2,026       953
-u_buf          0 of 21,532      970       0 of 21,576      1,078
-Output ports   0 of 935         1,630     0 of 1,289       1,436
+u_link         0 of 16,873      64        0 of 32,692      202
+u_csr_pm       0 of 8,873       308       0 of 26,366      280
+u_admission    0 of 6,192       335       0 of 9,914       192
+u_sched        0 of 3,245       355       0 of 3,285       303
+u_icrc         0 of 2,714       694       0 of 3,925       640
+u_pfc          0 of 461         831       0 of 1,834       514
+u_buf          0 of 21,532      875       0 of 21,576      1,102
+u_parser       0 of 1,261       1,077     0 of 2,026       760
+u_ingress      0 of 2,227       1,201     0 of 5,771       142
+Output ports   0 of 935         1,631     0 of 1,289       1,349
 =============  ===============  ========  ===============  ========
 
-The failing paths of the whole builds follow. Depth counts the cells between
-the launching register and the endpoint, and names are within the unit's
-instance unless they start with another unit.
-
-=============  =====  ======  =========================================  =======================================  ==========================================
-Unit           Build  Slack   Start                                      End                                      Logic
-                      (ps)
-=============  =====  ======  =========================================  =======================================  ==========================================
-u_icrc         KP1    -94     ``ic_fields_s1[30]``                       ``u_csum.ic_sum4_s2[106]``               Depth 49. The IPv4 header checksum's
-                                                                                                                  first adder stage (21 full adders).
-u_admission    KP4    -106    ``u_qpctx.qc_he_s1[0]``                    ``u_admit.ad_split_byp_s2[7]``           The stage-1 queue number selects the
-                                                                                                                  counters for the floor split of the
-                                                                                                                  charge with the release bypass.
-u_link         KP4    -28     ``u_sched.u_arb.sc_last_valid_q``          ``u_queue.g_queue[27].head_q[11]``       Depth 35. The dequeue pick into a
-                                                                                                                  queue's head register (fan-out 110).
-=============  =====  ======  =========================================  =======================================  ==========================================
+No endpoint fails. Before the changes under Timing structure, three paths
+failed by this figure: KP1 -94 ps in the first adder stage of the IPv4 header
+checksum (``u_icrc.u_csum``, depth 49), KP4 -106 ps from the stage-1 queue
+number into the floor split with the release bypass
+(``u_admission.u_admit.ad_split_byp_s2``), and KP4 -28 ps from the dequeue
+pick into a queue's head register (``u_link.u_queue``, fan-out 110). The
+admission pipeline alone missed by 111 ps in KP4 on the same floor split.
 
 The ten worst paths of each unit, with every cell, are in
 ``build/synth/<run>/units/``.
@@ -124,8 +132,9 @@ The ten worst paths of each unit, with every cell, are in
 Timing structure
 ================
 
-The paths that missed the clock with wire loads by fan-out were taken apart in
-the RTL as follows. None of these changes alters what is seen at the ports.
+The paths that missed the clock with wire loads by fan-out, or came within
+150 ps of it on either figure, were taken apart in the RTL as follows. None of
+these changes alters what is seen at the ports.
 
 =====================  ==================================================================
 Unit                   Structure
@@ -138,11 +147,44 @@ CE rewrite             The ECN byte and the IPv4 checksum are selected at the L3
 Dequeue pick           The strict, round-robin and port picks are formed side by side
 (``kp_sched_arb``)     from one-hot vectors, for the running round and for a new round,
                        and the replenish decision only chooses between them. The class
-                       and port are taken from a one-hot class.
+                       and port are taken from a one-hot class. The pick also leaves as
+                       one bit per queue (``sc_deq_pick``).
+Queue heads            Each queue's head register is updated from its own bit of the
+(``kp_link_queue``)    one-hot pick and its own single-packet flag, so no net of the
+                       pick reaches every head. The dequeued head, its bank and the
+                       forward check are picked by the same bits with an AND-OR.
 Descriptor banks       The read enable of each bank is formed from terms that each queue
-(``kp_link_queue``,    keeps ahead of the pick, so the dequeue index selects only the
-``kp_link_dram``)      result. The write buffer's next count is formed for a cycle with
-                       a read and for one without.
+(``kp_link_queue``,    keeps ahead of the pick, so the pick selects only the result. The
+``kp_link_dram``)      write buffer's next count is formed for a cycle with a read and
+                       for one without.
+IPv4 header checksum   The 32 header words of a cell are reduced in carry-save form,
+(``kp_icrc_csum``)     each group of eight to two rows in the stage after the word mask
+                       and the eight rows to two in the next. The per-port accumulator's
+                       adder is the only carry chain. The rows are as wide as the
+                       accumulator, so their wrap is exact, and the verdict is still
+                       ready in stage 6.
+Floor split            Each queue forms its released floor count less its floor ahead of
+(``kp_admit``,         the stage-1 select, which is an AND-OR, so only one 9-bit add and a
+``kp_admit_queue``)    clamp follow it. When the stage-2 charge is to the same queue, the
+                       split is formed from the counters and floor registered with the
+                       stage-2 operation, which takes the stage-1 queue number off that
+                       path. The shared key is the shifted count with ones shifted in,
+                       with no carry chain after the select.
+Admission totals       The shared total and the port headroom bypass pick between sums
+(``kp_admit_decide``,  that are each formed whole, by an AND-OR, so that the decision
+``kp_admit``)          and the releases meet only at the end.
+Free lists             The allocated count and the stack count are formed for every
+(``kp_link_free``)     pop, push and RAM access the cycle can bring, from the registers
+                       alone, and the late strobes only pick one.
+Held and rollback      The held count is a carry-select sum: the late write, rollback
+counts (``kp_link``,   free and result pick meet only the low 8 bits, and the high bits
+``kp_link_roll``)      are formed ahead for each carry. An admitted packet that is still
+                       being written leaves the cell of the same cycle out of both its
+                       increment and its decrement. The rollback count is formed with
+                       and without the cycle's free.
+Link write buffer      Each entry compares the write pointer, and the pointer after it,
+(``kp_link_lram``)     with its own index ahead of time, and the late link write only
+                       picks the comparison.
 ECN judgement          The queue's minimum, maximum and slope are selected in stage 1 by
 (``kp_ecn``)           the stage-1 queue number, and the QP thresholds are taken in the
                        same stage. The product (d - min) * slope is formed as d * slope
@@ -157,20 +199,23 @@ buffer's count were shown equal to the previous RTL with Yosys's equivalence
 passes (``equiv_make`` and ``equiv_simple``, and ``equiv_induct`` for the pick),
 for one and four ports. The checksum step was compared with the incremental
 equation for every checksum value and both ECT codepoints. These checks were
-run once and are not part of the repository. The ECN products are covered by
-the unit and top-level tests only.
+run once and are not part of the repository. The ECN products, the carry-save
+checksum, the floor split, the queue heads and the counters of the free lists
+and the link unit are covered by the unit and top-level tests only.
 
 Admission pipeline
 ==================
 
-Alone, the admission pipeline meets the clock by the estimate (463 ps in KP1
-and 67 ps in KP4). By the fan-out figure KP1 meets it (358 ps) and KP4 misses
-it by 111 ps, on the path from the stage-1 queue number into the floor split of
-the charge, ``u_admit.ad_split_byp_s2``, which forms the split for both bypass
-sources of the counters selected a cycle early. The counted release, which
-reaches the same split, made this path longer, and one round of fixes took it
-from -171 ps to a pass on its own branch before the merge with the ECN and
-clock-gating changes.
+``kp_admit`` holds stage 1, the release registers and the forwarding between
+the stages. The per-queue and per-port counters are in ``kp_admit_queue`` and
+the stage-2 checks, decision, totals and reports in ``kp_admit_decide``. The
+functions that both use (release split, floor difference, floor part, shared
+key and shared check) are in ``kp_admit_func.vh``.
+
+The bypass split of the admission pipeline reads the floor registered a cycle
+earlier with the stage-2 operation. A ``COMMIT`` that changes that queue's
+floor in exactly the cycle between the two operations is therefore seen by the
+second one a cycle later than by an operation without the bypass.
 
 Clock gating
 ============
