@@ -1,10 +1,12 @@
 # words: top=T list=F.f sdc=S out=DIR lib=L.. lef=L.. dont_use=PATTERN.. param=NAME=VALUE.. threads=N
+# stages=DIR (optional, the inner stages for eqcheck)
 
 set top ""
 set file_list ""
 set sdc ""
 set out ""
 set threads 1
+set stages ""
 set libs {}
 set lefs {}
 set dont_use {}
@@ -19,6 +21,7 @@ foreach word $argv {
     sdc { set sdc $value }
     out { set out $value }
     threads { set threads $value }
+    stages { set stages $value }
     lib { lappend libs $value }
     lef { lappend lefs $value }
     dont_use { lappend dont_use $value }
@@ -61,7 +64,12 @@ set_design_rules -no_loops -same_polarity
 read_rtl -top $top {*}$includes {*}$parameter_words {*}$sources
 read_sdc $sdc
 
-synthesize
+# the stages guide eqcheck and leave the netlist as it is
+if {$stages eq ""} {
+  synthesize
+} else {
+  synthesize -stages $stages
+}
 
 file mkdir $out
 report_results > $out/results.txt
