@@ -1,0 +1,46 @@
+// A read of the address being written returns the old word, as the RAM
+// wrapper's model does. The array and the output start unknown.
+module fakeregfile_128x64 (
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 6:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 6:0] raddr_in,
+    output reg  [63:0] rdata_out
+);
+
+  localparam DEPTH = 128;
+  localparam WIDTH = 64;
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  integer index;
+
+  // write port
+  always @(posedge wclk) begin
+    if (wen_in === 1'b1 && ^waddr_in !== 1'bx) begin
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end else if (wen_in !== 1'b0) begin
+      // an unknown enable or address may have written any word
+      if (^waddr_in === 1'bx) begin
+        for (index = 0; index < DEPTH; index = index + 1) begin
+          mem[index] <= {WIDTH{1'bx}};
+        end
+      end else begin
+        mem[waddr_in] <= {WIDTH{1'bx}};
+      end
+    end
+  end
+
+  // read port
+  always @(posedge rclk) begin
+    if (ren_in === 1'b1) begin
+      rdata_out <= (^raddr_in === 1'bx) ? {WIDTH{1'bx}} : mem[raddr_in];
+    end else if (ren_in !== 1'b0) begin
+      rdata_out <= {WIDTH{1'bx}};
+    end
+  end
+
+endmodule
