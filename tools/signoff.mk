@@ -10,6 +10,7 @@ EQCHECK_DIR := $(BUILD)/eqcheck
 GLS_DIR := $(BUILD)/gls
 EQCHECK_BUDGET ?= 3600
 EQCHECK_THREADS ?= 2
+EQCHECK_CONTROL_RULE ?= on
 GLS_TIMEOUT ?= 14400
 GLS_SEED ?= 1
 GLS_KNOWN := dv/gls/known_issues.txt
@@ -68,8 +69,8 @@ $(EQCHECK_DIR)/$(1)/in/netlist.v: $(call signoff_sources,$(1)) $($(1).FILES) too
 	  || [ ! -s $(EQCHECK_DIR)/$(1)/in/netlist.v ] || [ ! -s $(EQCHECK_DIR)/$(1)/in/stages/hints.lec ]; then \
 	  grep -E '^(ERROR|Warning)' $(EQCHECK_DIR)/$(1)/synth.log | head -n 20; rm -f $$@; \
 	  echo "synth  $(1)  gatesyn failed, see $(EQCHECK_DIR)/$(1)/synth.log"; exit 1; fi
-	@git rev-parse HEAD > $(EQCHECK_DIR)/$(1)/in/commit.txt
-	@git status --porcelain -- rtl syn tools/synth.tcl | grep -q . && echo "changed" >> $(EQCHECK_DIR)/$(1)/in/commit.txt || true
+	@git log -1 --format=%H -- rtl syn > $(EQCHECK_DIR)/$(1)/in/commit.txt
+	@git status --porcelain -- rtl syn | grep -q . && echo "with uncommitted changes" >> $(EQCHECK_DIR)/$(1)/in/commit.txt || true
 
 # the RTL as one flat module of word-level cells, read as synthesis reads it
 $(EQCHECK_DIR)/$(1)/in/ref.v: $(call signoff_sources,$(1)) $($(1).FILES) | signoff-tools
@@ -94,6 +95,9 @@ eqcheck-$(1): $(EQCHECK_DIR)/$(1)/in/netlist.v $(EQCHECK_DIR)/$(1)/in/ref.v
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
+	   echo "controls: plain"; \
+	   echo "control_rule: $(EQCHECK_CONTROL_RULE)"; \
+	   $(if $(filter on,$(EQCHECK_CONTROL_RULE)),echo "keep_registered: ['@synchronizers']";) \
 	   echo "hints: ['in/stages']"; \
 	   echo "report_json: 'report.json'"; \
 	   echo "log_file: 'eqcheck.log'"; \
