@@ -222,6 +222,151 @@ Signal                Width       Meaning
                                   enabled
 ====================  ==========  ==========================================
 
+Sign-off
+========
+
+The sign-off checks take the synthesized netlist of each build, which ``make
+eqcheck-<build>`` writes again into ``build/eqcheck/<build>/in/`` with the
+script and options of ``make synth`` and with the inner stages that guide the
+equivalence checker. The stages do not change the netlist, and the cell counts
+equal those of the Results table. The commands are in ``tools/``.
+
+Equivalence
+-----------
+
+The checker proves the whole flat netlist of a build equal to the RTL as
+synthesis reads it, with the ``SYNTHESIS`` branch of the RAM and clock-gate
+wrappers. The RAM macros and the ``ICGx1_ASAP7_75t_R`` cells are library cells
+on both sides. The macros are compared at their pins, so their contents are
+not part of the proof, and the clock gates are compared as cells, so each
+gated clock of the netlist must be the gated clock of the RTL. The job names
+``clk`` as the only clock and requires plain controls, so every clock passes
+only buffers and clock gates and every clear comes from the reset
+synchronizer. Registers are matched through the stages rather than one to
+one, because synthesis removes constant and merged register bits, and the
+netlist must act from every power-up state as the RTL does from some state.
+The checker's rule against glitches on clocks and clears is off, because with
+it on the last stage of the reset synchronizer has no partner of its own and
+the KP1 runs ended with no answer (``tools/README.rst``). Only a pass counts.
+A run that ends with no answer or outlasts its budget of 3,600 s fails. Each
+build is taken whole in one run.
+
+=====  ====================  ===============  =========  ======================
+Build  Result                Compare points   Wall time  Target
+=====  ====================  ===============  =========  ======================
+KP1    equivalent            17,317           604 s      ``make eqcheck-kp1``
+KP4    equivalent            19,021           3,280 s    ``make eqcheck-kp4``
+=====  ====================  ===============  =========  ======================
+
+Both ended with exit 0. The compare points are the output bits (1,333 in KP1
+and 1,345 in KP4), the register inputs that the checker compares directly
+(1,080 and 2,772) and the 14,904 pins of the 204 macros of each build (160
+``fakeram7_2048x39`` and 44 ``fakeregfile_128x64``). The references hold
+45,166 and 76,820 register bits and the netlists 44,717 and 76,273. The wall
+times were measured with the other jobs of an 8-core machine running (load
+average 22 to 37), where KP4 got about half a core a thread, so KP4 came
+within 320 s of its budget. With the control rule on, three KP1 runs had
+ended with no answer after 17 to 31 minutes.
+
+Gate-level simulation
+---------------------
+
+The netlist runs in the sign-off simulator with the ASAP7 RVT cell models,
+without timing (``-nospecify``, no SDF), and with models of the two macros
+under ``dv/gls``. The macro models start with unknown contents, and their
+outputs go unknown after a write or an unknown enable, because the wrappers
+read them only in the cycle after a read. The test, ``mixed_traffic`` in
+``dv/gls/test_gls_traffic.py``, runs unchanged on both builds. It uses the
+environment and Python model of the top-level tests, and every packet, counter,
+CNP request and QP entry is checked against that model as in those tests.
+
+Each port receives RoCEv2 frames over IPv4 and IPv6 and non-IP frames from 60
+to 2,500 bytes, one RoCEv2 frame with a bad ICRC, four ECT frames on priority
+0, whose queue marks from 0 to 8 cells at the steepest slope, and four
+700-byte frames on the lossless priority 1 (XOFF at 20 cells, XON at 5,
+headroom 200 cells). The host is held behind a strict-priority 9,000-byte
+frame while they arrive, so the queues fill. The test then requires XOFF and one ECN mark or more in the model
+on every port, the ICRC drop, and a PFC XOFF frame followed at last by an XON
+frame on every port, after which the host drains every queue.
+
+=====  ==========================================  ==========  ==================
+Build  Result                                      Wall time   Target
+=====  ==========================================  ==========  ==================
+KP1    passed: 15 packets as the model, the ICRC   947 s       ``make gls-kp1``
+       drop, 4 marks and 1 CNP request, one XOFF
+       and one XON frame, 6,900 cycles
+KP4    failed: ``cnp_tvalid`` is X at 13,868 ns    1,583 s     ``make gls-kp4``
+       (about 4,620 cycles after reset), during
+       the register set-up, so the testbench
+       stops on it before any frame is sent
+=====  ==========================================  ==========  ==================
+
+The wall times are those of an 8-core machine that other jobs kept loaded
+(load average 25 to 37), so the netlists ran at about 9 cycles a second (KP1)
+and 3 (KP4). The same KP4 test passed on the RTL from a random two-state start
+in the sign-off simulator, with 57 packets as the model and an XOFF and an XON
+frame on each port, and failed on the RTL from X, where 30 packets were never
+delivered. These two RTL runs were made by hand with the options of
+``make xstart-rtl-kp4`` and the test filter of ``make gls-kp4``, and have no
+target of their own. The KP4 failure therefore comes from state that the RTL
+leaves unknown after reset, not from synthesis, and is a known issue.
+
+Start from X
+------------
+
+``x_start_idle`` in the same file starts the netlist with every register and
+macro word unknown and no initial values, holds reset for 8 cycles, waits for
+the QP memory clear and then idles for 4,000 cycles. From the first falling
+clock edge after ``rst_n`` rises it reads every output below once a cycle and
+fails on any bit that is X or Z. The same test runs on the RTL, with the
+bound checkers, from a random two-state start of ``kp_top``.
+
+====================  =============================================
+Output                Kind
+====================  =============================================
+``mac_rx_tready``     ready, one bit a port
+``pfc_req``           PFC request, one bit a port
+``pfc_tvalid``        valid, one bit a port
+``pfc_tlast``         last, one bit a port
+``host_tvalid``       valid
+``host_tlast``        last
+``cr_tready``         ready
+``cnp_tvalid``        CNP request valid
+``s_axil_awready``    AXI4-Lite handshake
+``s_axil_wready``     AXI4-Lite handshake
+``s_axil_bvalid``     AXI4-Lite handshake
+``s_axil_arready``    AXI4-Lite handshake
+``s_axil_rvalid``     AXI4-Lite handshake
+``qacceptn``          Q-Channel acknowledge
+``qdeny``             Q-Channel acknowledge
+``qactive``           Q-Channel active
+``irq``               interrupt
+====================  =============================================
+
+Each run samples the 17 outputs in 8,102 cycles after reset.
+
+=====================  ==========================================  ===========================
+Run                    Result                                      Target
+=====================  ==========================================  ===========================
+KP1 netlist from X     failed: ``host_tlast`` is X in every cycle  ``make xstart-netlist-kp1``
+                       after reset, the other outputs are known
+KP4 netlist from X     failed: ``host_tlast`` is X in every cycle  ``make xstart-netlist-kp4``
+                       after reset, and ``qactive`` from 4,099
+                       cycles after reset on
+KP1 RTL, random        passed                                      ``make xstart-rtl-kp1``
+two-state start
+KP4 RTL, random        passed                                      ``make xstart-rtl-kp4``
+two-state start
+=====================  ==========================================  ===========================
+
+``host_tlast`` is driven by the host output register, which has no reset and
+is loaded only with a beat, so it stays unknown until the first packet leaves.
+The RTL from X (by hand, without the two-state option) shows the same outputs
+unknown from the same cycles on both builds, so neither is an artefact of
+synthesis. A two-state start cannot show an X or a Z, so the RTL runs show
+only that the control outputs settle and the bound checkers hold from a random
+start.
+
 Checks
 ======
 
@@ -233,6 +378,7 @@ latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
 Not run
 =======
 
-No layout was made, so no figure above is a post-layout slack. Hold, the fast
-corner, power and an equivalence check of the netlists against the RTL were
-not run.
+No layout was made, so no figure above is a post-layout slack, and no routed
+netlist was checked for equivalence or simulated. Hold, the fast corner and
+power were not run. The netlists of the admission pipeline built alone were
+not checked.
