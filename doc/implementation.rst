@@ -272,7 +272,7 @@ Gate-level simulation
 ---------------------
 
 The netlist runs in the sign-off simulator with the ASAP7 RVT cell models,
-without timing (``-nospecify``, no SDF), and with models of the two macros
+without timing (specify blocks off, no SDF), and with models of the two macros
 under ``dv/gls``. The macro models start with unknown contents, and their
 outputs go unknown after a write or an unknown enable, because the wrappers
 read them only in the cycle after a read. The test, ``mixed_traffic`` in
