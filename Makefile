@@ -54,6 +54,7 @@ include tools/formal.mk
 include tools/mutants.mk
 include tools/synth.mk
 include tools/coverage.mk
+include tools/signoff.mk
 
 .PHONY: lint elab test check-tools clean FORCE
 FORCE:
