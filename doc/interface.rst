@@ -67,9 +67,9 @@ Output                 Value after reset
 =====================  ==========================================================
 
 Every port is disabled after reset (``CTRL.PORT_EN`` is 0). A disabled port
-accepts and discards whole frames. A frame that is already in progress when a
-port leaves reset or is enabled is discarded up to and including its last beat
-and counted in ``DISCARD_SYNC``, because the block did not see it start.
+accepts and discards whole frames. A port leaves reset out of sync with its MAC,
+and discards what it accepts until it has seen a frame boundary, as given under
+Frame boundaries.
 
 Ports
 =====
@@ -92,8 +92,12 @@ Port p uses bits ``[p*MAC_W +: MAC_W]`` of ``mac_rx_tdata`` and the matching
 slice of the other buses. A frame includes its 4-byte FCS. The block never
 checks the FCS itself and trusts ``tuser``. ``mac_rx_tready`` is low only during
 reset, during the QP memory clear and while the Q-Channel is stopped. The MAC
-cannot be stopped otherwise, and the block never drops a beat that it has
-accepted.
+cannot be stopped otherwise. Every accepted beat belongs to a frame that is
+either delivered or counted, as given under Receive path.
+
+Inside a frame the MAC must never hold ``tvalid`` low for 16 or more
+consecutive cycles. The block uses this bound to find frame boundaries after
+reset.
 
 PFC transmit, one per port
 --------------------------
@@ -215,17 +219,55 @@ irq       out    level interrupt, high while an enabled cause is pending
 Receive path
 ============
 
+Each port cuts its frames into 64-byte cells and writes every cell into a cell
+queue of its own. One merge takes one cell per cycle from the queues, in round
+robin over the ports whose queue holds a cell, and passes it to the parser and
+the buffer. A cell of a KP1 port is one beat. A cell of a KP4 port is four
+beats, and the last cell of a frame holds what is left.
+
+======  ==================  ==============================
+Build   Cell queue depth    Merge rate
+======  ==================  ==============================
+KP1     4 cells             one cell per cycle, all ports
+KP4     128 cells per port  one cell per cycle, all ports
+======  ==================  ==============================
+
+Frame boundaries
+----------------
+
+A port is in sync when it knows whether its MAC is between frames. It leaves
+reset out of sync. It comes into sync when it accepts a beat with ``tlast``, or
+when ``tvalid`` has been low for 16 consecutive cycles. Cycles in which
+``tready`` is low count as idle when ``tvalid`` is low, so a MAC that is idle
+through the QP memory clear is in sync when ``tready`` rises. A MAC that offers
+a beat before 16 idle cycles have passed, and holds it through the clear, has
+that beat and the rest of its frame up to ``tlast`` discarded.
+
+While a port is out of sync it takes every accepted beat as the tail of a frame
+that started before reset, and discards it, including the beat with ``tlast``.
+The discarded beats are counted as one frame in ``DISCARD_SYNC`` when the port
+comes into sync, provided the port was enabled in a cycle in which one of them
+was accepted.
+
+A port stays in sync when it is disabled and enabled, because it follows frame
+boundaries while disabled. A frame whose first beat is accepted while the port
+is disabled is discarded up to its last beat. It is counted in
+``DISCARD_SYNC`` when the port is enabled in a cycle in which a later beat of
+the frame is accepted, and otherwise it is not counted.
+
 Frame checks at the MAC
 -----------------------
 
-Every frame whose first beat is accepted while its port is enabled is counted in
-``RX_FRAMES``. The following frames are dropped and counted per port.
+Every frame whose first beat is accepted while its port is enabled and in sync
+is counted in ``RX_FRAMES``. The following frames are dropped and counted per
+port.
 
 ===============  ===========================================================  ==================
 Case             Rule                                                         Counter
 ===============  ===========================================================  ==================
 out of sync      frame started before reset or before the port was enabled    ``DISCARD_SYNC``
 runt             fewer than 64 bytes including FCS                            ``DROP_RUNT``
+overflow         a cell of the frame found no room in its port's cell queue   ``DROP_OVERFLOW``
 oversize         more bytes than ``MAX_FRAME`` including FCS                  ``DROP_OVERSIZE``
 FCS error        ``tuser`` high on the last beat                              ``DROP_FCS``
 ===============  ===========================================================  ==================
@@ -234,6 +276,53 @@ A runt never enters the buffer. An oversize frame is cut at ``MAX_FRAME``
 bytes, and the rest is discarded up to its last beat. A port disabled in the
 middle of a frame ends that frame, which is then dropped with no counter. Each
 of these frames is counted once, in the first matching row.
+
+Cell queue overflow
+-------------------
+
+A frame is taken only when its first cell finds at least two free entries in
+its port's cell queue, or one when the frame ends in that cell. Its first two
+cells, which hold every header field the parser reads, are then always
+delivered whole. A frame whose first cell finds less room is dropped whole. None
+of its cells leaves the port, and the rest of its beats are discarded up to its
+last beat.
+
+A later cell that finds the queue full ends its frame. That cell and the rest of
+the frame's beats are discarded, and an abort cell is queued behind the cells
+already queued as soon as an entry is free. The frame then fails with reason
+abort under Packet checks and is rolled back, with all of its charges
+released. Admission has already decided such a frame on its complete headers,
+so it is counted in ``ADMIT`` or in the drop counter of its admission check as
+well.
+
+Both kinds are counted once in ``DROP_OVERFLOW`` of their port, in the cycle in
+which the cell that found no room arrives. A frame whose first cell arrives
+while an abort cell of its port still waits for an entry is dropped whole. Every
+other frame is taken by the same rule as if no frame had been dropped, so an
+overflow never changes another frame.
+
+Burst tolerance
+---------------
+
+The merge serves every port with a cell at least once in every four cycles. A
+port that presents a beat every cycle brings ``c / b`` cells a cycle for frames
+of b beats and c cells, so its queue grows only while that exceeds the share
+the other ports leave it. The table gives how long ports may present a beat in
+every cycle, from an empty queue, before the first frame is dropped.
+
+=====  ======================================  ========================  ==================================
+Build  Load                                    Frames of the burst       Beats in every cycle, at least
+=====  ======================================  ========================  ==================================
+KP1    the port                                any                       no limit
+KP4    one port, the other three at 25 Gb/s    any                       1,900 cycles (30,400 bytes)
+KP4    one port, the other three at 25 Gb/s    9,216 bytes               no limit
+KP4    all four ports                          any                       800 cycles (12,800 bytes a port)
+KP4    all four ports                          multiples of 64 bytes     no limit
+=====  ======================================  ========================  ==================================
+
+The worst frames are those of 65 bytes, which take five beats and two cells.
+The figures are derived from the queue depth and the merge rate and are
+confirmed by the unit test ``ingress_kp4_burst``.
 
 Classification
 --------------
@@ -279,7 +368,8 @@ comes first.
 =============  ==================================================================  ================
 Check          Rule                                                                Counter
 =============  ==================================================================  ================
-abort          the port was disabled during the frame                              none
+abort          the port was disabled during the frame, or its cell queue           none
+               overflowed (counted at the MAC in ``DROP_OVERFLOW``)
 oversize       the frame was cut at ``MAX_FRAME``, whatever its FCS flag           ``DROP_OVERSIZE``
 FCS            ``tuser`` was high on the last beat                                  ``DROP_FCS``
 length         IP frames: F must equal l3off + L, where F is the frame length      ``DROP_LENGTH``
@@ -340,10 +430,11 @@ The checks run in this order, and the first that fails decides.
    23 to 12, is dropped as an unknown QP (``DROP_UNKNOWN_QP``).
 #. A queue in drop mode (see PFC) drops the frame (reason ``DROPMODE``).
 #. The global cap drops the frame (reason ``CAP``) when
-   ``charged_total + held + n > 16384 - 256``. Here held is the number of
-   buffer cells that no charge covers: cells of frames not yet decided and cells
-   of dropped or failed frames not yet returned to the free lists. The margin of
-   256 cells covers cells that can be written before their decision.
+   ``charged_total + held + n > 16384 - 256``. Here held counts buffer cells
+   written for frames not yet decided, cells of dropped frames not yet
+   returned to the free lists, and cells of failed frames as given under
+   Release. The margin of 256 cells covers cells that can be written before
+   their decision.
 #. The QP credit limit applies to a RoCEv2 frame of a known QP whose limit is
    not zero. When ``qp_occupancy + n > limit``, a lossy frame is dropped
    (reason ``QPLIMIT``). A lossless frame is admitted, marked CE if it is ECT,
@@ -378,8 +469,12 @@ cells is therefore the same as k releases of one cell.
 * A cell read out of the buffer toward the host is released in the cycle of its
   read, one cell at a time.
 * A frame that fails a check after it was admitted has its whole charge
-  released in one operation once its verdict is known. Its cells then count as
-  held until they are returned to the free lists, one per cycle.
+  released in one operation, which leaves ``charged_total`` and the queue's
+  counters in the third cycle after its verdict. Its written cells count as held
+  from the first cycle after its verdict until they are returned to the free
+  lists, one per cycle. A cap check in the first or second cycle after the
+  verdict therefore counts those cells twice, once as held and once in
+  ``charged_total``.
 * An admitted frame that holds fewer cells than it was charged (a frame that is
   not IP is charged ``ceil(MAX_FRAME / 64)``) has the surplus released in one
   operation when it is appended to its scheduling queue.
@@ -741,6 +836,7 @@ i     Name                    Counts
 13    CNP_DROP                CNP requests dropped on a full FIFO
 14    PFC_XOFF_FRAMES         PFC frames with at least one XOFF
 15    PFC_XON_FRAMES          PFC frames without XOFF
+16    DROP_OVERFLOW           frames dropped because the port's cell queue was full
 ====  ======================  ===========================================================
 
 Global counters are at ``0x2400 + 8 * i``.
@@ -845,6 +941,8 @@ Errors
 Case                                                   Action
 =====================================================  ==============================================
 FCS error, runt, oversize                              drop, count per port
+cell queue of a port full                              drop the frame, count per port
+MAC beats before a frame boundary after reset          discard up to the boundary, count per port
 bad IPv4 checksum, bad ICRC, length mismatch           drop, count per port
 unknown QP                                             drop, count per port
 admission reject in a lossy class                      drop, count per queue and reason

@@ -192,7 +192,8 @@
 #define KP_PS_CNP_DROP 13
 #define KP_PS_PFC_XOFF_FRAMES 14
 #define KP_PS_PFC_XON_FRAMES 15
-#define KP_PS_COUNT 16
+#define KP_PS_DROP_OVERFLOW 16
+#define KP_PS_COUNT 17
 
 /* global counter index */
 #define KP_GS_HOST_PKTS 0
