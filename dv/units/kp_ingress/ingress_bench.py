@@ -14,8 +14,9 @@ MIN_FRAME = 64
 CERR_FCS = 1
 CERR_OVERSIZE = 2
 CERR_ABORT = 4
-EV_RX, EV_RUNT, EV_FCS, EV_OVERSIZE, EV_SYNC = range(5)
-EV_NAMES = ("rx_frames", "runt", "fcs", "oversize", "discard_sync")
+EV_RX, EV_RUNT, EV_FCS, EV_OVERSIZE, EV_SYNC, EV_OVERFLOW = range(6)
+EV_NAMES = ("rx_frames", "runt", "fcs", "oversize", "discard_sync", "overflow")
+EV_COUNT = len(EV_NAMES)
 LINE_RATE_GBPS = 25
 CLOCK_MHZ = 333
 WIRE_OVERHEAD = 20
@@ -29,7 +30,7 @@ def frame_bytes(rng, length):
 
 def expected_cells(frame, max_frame, tuser=False):
     """Cells of one frame received from its start, and the events it raises."""
-    events = [0] * 5
+    events = [0] * EV_COUNT
     events[EV_RX] = 1
     if len(frame) < MIN_FRAME and len(frame) <= max_frame:
         events[EV_RUNT] = 1
@@ -147,7 +148,8 @@ class IngressBench:
         self.beat_bytes = self.mac_w // 8
         self.macs = [Mac(p, self.beat_bytes, self.rng) for p in range(self.num_ports)]
         self.cells = {p: [] for p in range(self.num_ports)}
-        self.events = {p: [0] * 5 for p in range(self.num_ports)}
+        self.events = {p: [0] * EV_COUNT for p in range(self.num_ports)}
+        self.ev_width = len(dut.ig_ev) // self.num_ports
         self.cycle = 0
         self.watchdog = watchdog
         self.port_en = 0
@@ -214,8 +216,8 @@ class IngressBench:
                 self.record_cell()
             ev = int(dut.ig_ev.value)
             for port in range(self.num_ports):
-                for k in range(5):
-                    if (ev >> (port * 5 + k)) & 1:
+                for k in range(min(EV_COUNT, self.ev_width)):
+                    if (ev >> (port * self.ev_width + k)) & 1:
                         self.events[port][k] += 1
             accepted = tvalid & tready
             enabled = int(dut.cs_port_en.value)
@@ -274,7 +276,7 @@ class IngressBench:
 
     def take_events(self, port):
         events = self.events[port]
-        self.events[port] = [0] * 5
+        self.events[port] = [0] * EV_COUNT
         return events
 
 

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from ingress_bench import (EV_FCS, EV_NAMES, EV_OVERSIZE, EV_RUNT, EV_SYNC, IngressBench,
+from ingress_bench import (EV_COUNT, EV_FCS, EV_NAMES, EV_OVERSIZE, EV_RUNT, EV_SYNC, IngressBench,
                            aborted_cells, compare, expected_cells, frame_bytes, paced_gap)
 
 
@@ -16,7 +16,7 @@ async def synced(dut, seed, enable=True):
     await bench.drain()
     for port in range(bench.num_ports):
         assert bench.take_cells(port) == [], "a frame passed while the port was disabled"
-        assert bench.take_events(port) == [0] * 5, "a disabled port counted a frame"
+        assert bench.take_events(port) == [0] * EV_COUNT, "a disabled port counted a frame"
     if enable:
         bench.set_port_en((1 << bench.num_ports) - 1)
     return bench
@@ -62,7 +62,7 @@ async def runts_fcs_and_sizes(dut):
     bench = await synced(dut, 2)
     lengths = [16, 60, 63, 64, 65, 79, 80, 127, 128, 129, 191, 192, 193, 1500, 1600]
     for port in range(bench.num_ports):
-        want_cells, want_events = [], [0] * 5
+        want_cells, want_events = [], [0] * EV_COUNT
         for length in lengths:
             for tuser in (False, True):
                 frame = frame_bytes(bench.rng, length)
@@ -84,7 +84,7 @@ async def oversize_cut(dut):
             bench.set_max_frame(port, max_frame)
         await bench.wait(2)
         for port in range(bench.num_ports):
-            want_cells, want_events = [], [0] * 5
+            want_cells, want_events = [], [0] * EV_COUNT
             for length in (max_frame - 1, max_frame, max_frame + 1, max_frame + 15, max_frame + 64, 2 * max_frame):
                 tuser = bench.rng.random() < 0.5
                 frame = frame_bytes(bench.rng, length)
@@ -133,14 +133,14 @@ async def enable_mid_frame(dut):
         # a frame that starts and ends while disabled is neither passed nor counted
         bench.send(port, frame_bytes(bench.rng, 300))
         await bench.drain()
-        check_port(bench, port, [], [0] * 5)
+        check_port(bench, port, [], [0] * EV_COUNT)
         # enabled inside the frame
         item = bench.send(port, frame_bytes(bench.rng, 900), beat_gap_rate=0.2)
         while len(item.accepted) < 3:
             await FallingEdge(dut.clk)
         bench.set_port_en(1 << port)
         await bench.drain()
-        check_port(bench, port, [], [0, 0, 0, 0, 1])
+        check_port(bench, port, [], [0, 0, 0, 0, 1, 0])
         # enabled between frames
         frame = frame_bytes(bench.rng, 200)
         bench.send(port, frame)
@@ -251,7 +251,7 @@ async def merge_random(dut):
     for port in range(bench.num_ports):
         bench.max_frame[port] = rng.choice((1518, 9216, 2000))
         want[port] = []
-        totals[port] = [0] * 5
+        totals[port] = [0] * EV_COUNT
     bench.apply()
     await bench.wait(2)
     for port in range(bench.num_ports):
@@ -283,7 +283,7 @@ async def clock_enable_from_other_units(dut):
     bench = await synced(dut, 9)
     rng = bench.rng
     want = {port: [] for port in range(bench.num_ports)}
-    totals = {port: [0] * 5 for port in range(bench.num_ports)}
+    totals = {port: [0] * EV_COUNT for port in range(bench.num_ports)}
     for port in range(bench.num_ports):
         for _ in range(40):
             frame = frame_bytes(rng, rng.randrange(40, 400))
@@ -328,7 +328,7 @@ async def max_frame_above_cell_limit(dut):
         bench.set_max_frame(port, 16383)
     await bench.wait(2)
     for port in range(bench.num_ports):
-        want_cells, want_events = [], [0] * 5
+        want_cells, want_events = [], [0] * EV_COUNT
         for length in (cell_limit, cell_limit + 1, 16383):
             frame = frame_bytes(bench.rng, length)
             bench.send(port, frame, beat_gap_rate=0.1)

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from ingress_bench import CERR_ABORT, IngressBench, frame_bytes
+from ingress_bench import CERR_ABORT, EV_OVERFLOW, EV_RX, IngressBench, frame_bytes
 
 CELL_PREFIX = 16
 
@@ -53,3 +53,56 @@ async def overload_aborts_frames(dut):
             index += 1
     assert aborted > 0 and whole > 0, f"{aborted} aborted and {whole} whole frames"
 
+
+
+async def overload_run(dut, seed, lengths, frames_per_port):
+    """Every port at one beat per cycle with the given lengths; returns the bench and the frames sent."""
+    bench = IngressBench(dut, seed)
+    await bench.start(port_en=0)
+    await bench.wait(40)
+    full = (1 << bench.num_ports) - 1
+    bench.set_port_en(full)
+    sent = {}
+    for port in range(bench.num_ports):
+        sent[port] = [frame_bytes(bench.rng, bench.rng.choice(lengths)) for _ in range(frames_per_port)]
+        for frame in sent[port]:
+            bench.send(port, frame)
+    await bench.drain(limit=100_000)
+    return bench, sent
+
+
+@cocotb.test()
+async def overflow_header_cells_whole(dut):
+    """A frame ended by an overflow carries its first two cells whole, because the parser reads its headers from them.
+
+    An abort cell that came second gave the parser a zero-length second cell, so the QPN of an IPv6 RoCEv2
+    frame (BTH bytes 67 to 69) read as zero and the frame was counted as an unknown QP."""
+    bench, _ = await overload_run(dut, 41, (65, 66, 129, 200), 60)
+    short = []
+    for port in range(bench.num_ports):
+        for cells in frames_of(bench.take_cells(port)):
+            if cells[-1].err & CERR_ABORT and len(cells) < 3:
+                short.append((port, cells))
+    assert not short, f"{len(short)} frames ended by an abort before their second cell: {short[:3]}"
+
+
+@cocotb.test()
+async def overflow_every_frame_counted(dut):
+    """Every frame is delivered whole or counted in DROP_OVERFLOW, and no frame is counted twice.
+
+    An overflow ended the frame as an abort, whose verdict has no counter, so a frame admitted on its
+    first two cells was counted in ADMIT and in no drop counter."""
+    bench, sent = await overload_run(dut, 42, (65, 66, 129, 200), 60)
+    for port in range(bench.num_ports):
+        whole = aborted = 0
+        for cells in frames_of(bench.take_cells(port)):
+            if cells[-1].err & CERR_ABORT:
+                aborted += 1
+            else:
+                whole += 1
+        events = bench.take_events(port)
+        assert events[EV_RX] == len(sent[port])
+        assert whole + events[EV_OVERFLOW] == len(sent[port]), (
+            f"port {port}: {len(sent[port])} frames, {whole} whole, {aborted} aborted, "
+            f"{events[EV_OVERFLOW]} counted")
+        assert aborted <= events[EV_OVERFLOW]
