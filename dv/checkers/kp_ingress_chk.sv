@@ -12,7 +12,7 @@ module kp_ingress_chk #(
     input logic [            6:0] ig_cell_bytes,
     input logic [            2:0] ig_cell_err,
     input logic [  NUM_PORTS-1:0] ig_busy,
-    input logic [NUM_PORTS*5-1:0] ig_ev
+    input logic [NUM_PORTS*6-1:0] ig_ev
 );
 
   localparam int CELL_BYTES = 64;
@@ -68,7 +68,7 @@ module kp_ingress_chk #(
   // one drop reason per frame
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_one_drop :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ig_ev[p*5+1+:4]));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ig_ev[p*6+1+:5]));
   end
 
 endmodule

@@ -1,55 +1,116 @@
-module kp_ingress_port_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       take,
-    input logic       overflow,
-    input logic       fill_free,
-    input logic       abort_close,
-    input logic       abort_pend_q,
-    input logic       slot_grant,
-    input logic       slot_ready,
-    input logic [1:0] acc_ready_q,
-    input logic       port_busy,
-    input logic       frame_start,
-    input logic       abort_now
+module kp_ingress_port_chk #(
+    parameter int PTR_W = 8,
+    parameter int DEPTH = 128
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             take,
+    input logic             overflow,
+    input logic             overflow_abort,
+    input logic             cell_first,
+    input logic [      1:0] queued_q,
+    input logic             close_ok,
+    input logic             push,
+    input logic             push_abort,
+    input logic             pop,
+    input logic             abort_rewind,
+    input logic             abort_pend_q,
+    input logic             sync_q,
+    input logic [PTR_W-1:0] wr_ptr_q,
+    input logic [PTR_W-1:0] commit_ptr_q,
+    input logic [PTR_W-1:0] rd_ptr_q,
+    input logic [PTR_W-1:0] count_q,
+    input logic             head_valid_q,
+    input logic             slot_grant,
+    input logic             slot_ready,
+    input logic             port_busy,
+    input logic             frame_start,
+    input logic             abort_now
 );
 
-  // the accumulator never overflows at the rated load, and a beat only lands in a free slot;
-  // an overload test turns the first check off to see the frame end with an abort cell instead
+  // the queue never overflows at the rated load; an overload test turns this check off
 `ifndef KP_CHK_ALLOW_OVERLOAD
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !overflow);
 `endif
 
-  a_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> fill_free);
+  // queue pointers
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == PTR_W'(wr_ptr_q - rd_ptr_q));
 
-  a_abort_free :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_close |-> fill_free);
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= DEPTH);
 
+  a_commit_between :
+  assert property (@(posedge clk) disable iff (!rst_n) PTR_W'(commit_ptr_q - rd_ptr_q) <= count_q);
+
+  a_uncommitted_one :
+  assert property (@(posedge clk) disable iff (!rst_n) PTR_W'(wr_ptr_q - commit_ptr_q) <= 1);
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count_q < DEPTH);
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(close_ok && push_abort));
+
+  a_rewind_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_rewind |-> !push && wr_ptr_q != commit_ptr_q);
+
+  a_pop_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> commit_ptr_q != rd_ptr_q);
+
+  // a frame that overflows after its first cell has its header cells queued
+  a_abort_after_headers :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow && !cell_first |-> queued_q == 2'd2);
+
+  a_abort_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_abort |-> !abort_pend_q);
+
+  // merge handshake and clocking
   a_grant_ready :
   assert property (@(posedge clk) disable iff (!rst_n) slot_grant |-> slot_ready);
 
+  a_ready_head :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_ready == head_valid_q);
+
   a_busy_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) (acc_ready_q != 2'b00 || abort_pend_q) |-> port_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (count_q != '0 || head_valid_q || abort_pend_q || !sync_q) |-> port_busy);
+
+  a_take_in_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> sync_q);
 
   a_no_start_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_start && abort_now));
 
 endmodule
 
-bind kp_ingress_port kp_ingress_port_chk u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .take        (take),
-    .overflow    (overflow),
-    .fill_free   (fill_free),
-    .abort_close (abort_close),
-    .abort_pend_q(abort_pend_q),
-    .slot_grant  (slot_grant),
-    .slot_ready  (slot_ready),
-    .acc_ready_q (acc_ready_q),
-    .port_busy   (port_busy),
-    .frame_start (frame_start),
-    .abort_now   (abort_now)
+bind kp_ingress_port kp_ingress_port_chk #(
+    .PTR_W(QUEUE_PTR_W),
+    .DEPTH(QUEUE_DEPTH)
+) u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .take          (take),
+    .overflow      (overflow),
+    .overflow_abort(overflow_abort),
+    .cell_first    (cell_first),
+    .queued_q      (queued_q),
+    .close_ok      (close_ok),
+    .push          (push),
+    .push_abort    (push_abort),
+    .pop           (pop),
+    .abort_rewind  (abort_rewind),
+    .abort_pend_q  (abort_pend_q),
+    .sync_q        (sync_q),
+    .wr_ptr_q      (wr_ptr_q),
+    .commit_ptr_q  (commit_ptr_q),
+    .rd_ptr_q      (rd_ptr_q),
+    .count_q       (count_q),
+    .head_valid_q  (head_valid_q),
+    .slot_grant    (slot_grant),
+    .slot_ready    (slot_ready),
+    .port_busy     (port_busy),
+    .frame_start   (frame_start),
+    .abort_now     (abort_now)
 );

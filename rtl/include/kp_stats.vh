@@ -15,10 +15,12 @@ localparam KP_PS_CNP_REQ = 12;
 localparam KP_PS_CNP_DROP = 13;
 localparam KP_PS_PFC_XOFF_FRAMES = 14;
 localparam KP_PS_PFC_XON_FRAMES = 15;
-localparam KP_PS_COUNT = 16;
+localparam KP_PS_DROP_OVERFLOW = 16;
+localparam KP_PS_COUNT = 17;
 
-// unit event widths per port
-localparam KP_IG_EV_W = 5;
+// unit event widths per port, the ingress overflow last in its group
+localparam KP_IG_EV_W = 6;
+localparam KP_IG_EV_OVERFLOW = 5;
 localparam KP_IC_EV_W = 3;
 localparam KP_AD_EV_W = 6;
 localparam KP_PF_EV_W = 2;

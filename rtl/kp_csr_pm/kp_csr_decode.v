@@ -46,7 +46,7 @@ module kp_csr_decode (
   output wire [4:0] dec_word;
   output wire [KP_PORT_W-1:0] dec_port_idx;
   output wire [KP_PRIO_W-1:0] dec_prio;
-  output wire [3:0] dec_counter;
+  output wire [4:0] dec_counter;
   output wire [KP_QID_W-1:0] dec_qid;
   output wire [1:0] dec_reason;
   output wire dec_high;
@@ -57,7 +57,7 @@ module kp_csr_decode (
   wire in_port_regs = in_port_block && (addr[9:6] == 4'd0);
   wire in_queue_regs = in_port_block && (addr[9:8] == 2'b01);
   wire in_pstat = (addr[15:10] == KP_REG_PSTAT_BASE[15:10]) && ({1'b0, addr[9:8]} < PORT_COUNT) &&
-      !addr[7];
+      (addr[7:3] < KP_PS_COUNT);
   wire in_gstat = addr[15:7] == KP_REG_GSTAT_BASE[15:7];
   wire in_drop = (addr[15:10] == KP_REG_DSTAT_BASE[15:10]) && ({1'b0, addr[9:5]} < QUEUE_COUNT);
 
@@ -76,7 +76,7 @@ module kp_csr_decode (
   assign dec_word = addr[6:2];
   assign dec_port_idx = in_pstat ? addr[9:8] : addr[11:10];
   assign dec_prio = addr[7:5];
-  assign dec_counter = addr[6:3];
+  assign dec_counter = addr[7:3];
   assign dec_qid = addr[9:5];
   assign dec_reason = addr[4:3];
   assign dec_high = addr[2];

@@ -279,7 +279,7 @@ module kp_csr_pm (
   wire [4:0] rd_word;
   wire [KP_PORT_W-1:0] rd_port_idx;
   wire [KP_PRIO_W-1:0] rd_prio;
-  wire [3:0] rd_counter;
+  wire [4:0] rd_counter;
   wire [KP_QID_W-1:0] rd_qid;
   wire [1:0] rd_reason;
   wire rd_high;
@@ -289,7 +289,7 @@ module kp_csr_pm (
   wire wr_pstat;
   wire wr_gstat;
   wire wr_drop;
-  wire [3:0] wr_counter;
+  wire [4:0] wr_counter;
   wire [KP_QID_W-1:0] wr_qid;
   wire [1:0] wr_reason;
   wire wr_high;

@@ -41,7 +41,7 @@ module kp_csr_stats (
   input wire pf_ev_storm;
   input wire rd_pstat;
   input wire [KP_PORT_W-1:0] rd_port_idx;
-  input wire [3:0] rd_counter;
+  input wire [4:0] rd_counter;
   output reg [STAT_W-1:0] stat_value;
 
   // event vectors in counter order
@@ -52,10 +52,11 @@ module kp_csr_stats (
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port_events
       assign port_inc[p*KP_PS_COUNT+:KP_PS_COUNT] = {
+        ig_ev[p*KP_IG_EV_W+KP_IG_EV_OVERFLOW],
         pf_ev[p*KP_PF_EV_W+:KP_PF_EV_W],
         ad_ev[p*KP_AD_EV_W+:KP_AD_EV_W],
         ic_ev[p*KP_IC_EV_W+:KP_IC_EV_W],
-        ig_ev[p*KP_IG_EV_W+:KP_IG_EV_W]
+        ig_ev[p*KP_IG_EV_W+:KP_IG_EV_OVERFLOW]
       };
     end
   endgenerate
@@ -100,16 +101,19 @@ module kp_csr_stats (
 
   // read select
   integer n;
+  integer sel_port;
 
   always @(*) begin
     stat_value = {STAT_W{1'b0}};
-    for (n = 0; n < NUM_PORTS * KP_PS_COUNT; n = n + 1) begin
-      if (rd_pstat && ({rd_port_idx, rd_counter} == n[KP_PORT_W+3:0])) begin
-        stat_value = port_count[n*STAT_W+:STAT_W];
+    for (sel_port = 0; sel_port < NUM_PORTS; sel_port = sel_port + 1) begin
+      for (n = 0; n < KP_PS_COUNT; n = n + 1) begin
+        if (rd_pstat && (rd_port_idx == sel_port[KP_PORT_W-1:0]) && (rd_counter == n[4:0])) begin
+          stat_value = port_count[(sel_port*KP_PS_COUNT+n)*STAT_W+:STAT_W];
+        end
       end
     end
     for (n = 0; n < GSTAT_USED; n = n + 1) begin
-      if (!rd_pstat && (rd_counter == n[3:0])) begin
+      if (!rd_pstat && (rd_counter == n[4:0])) begin
         stat_value = global_count[n*STAT_W+:STAT_W];
       end
     end

@@ -61,22 +61,8 @@ module kp_ingress (
   wire rx_ready = !cs_rx_hold;
   assign mac_rx_tready = {NUM_PORTS{rx_ready}};
 
-  // a beat offered without a break since reset belongs to a frame that started before it,
-  // because a stream source must hold an offered beat until it is taken
-  reg [NUM_PORTS-1:0] held_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q <= {NUM_PORTS{1'b1}};
-    end else begin
-      held_q <= held_q & mac_rx_tvalid & ~mac_rx_tready;
-    end
-  end
-
   // per-port accumulators
   wire [NUM_PORTS-1:0] port_ready;
-  wire [NUM_PORTS-1:0] port_urgent;
-  wire [NUM_PORTS-1:0] port_soon;
   wire [NUM_PORTS*KP_CELL_W-1:0] port_data;
   wire [NUM_PORTS-1:0] port_first;
   wire [NUM_PORTS-1:0] port_last;
@@ -103,18 +89,16 @@ module kp_ingress (
       ) u_port (
           .clk(port_clk),
           .rst_n(rst_n),
+          .beat_offer(mac_rx_tvalid[p]),
           .beat_valid(mac_rx_tvalid[p] && rx_ready),
           .beat_data(mac_rx_tdata[p*MAC_W+:MAC_W]),
           .beat_keep(mac_rx_tkeep[p*KEEP_W+:KEEP_W]),
           .beat_last(mac_rx_tlast[p]),
           .beat_user(mac_rx_tuser[p]),
-          .beat_held(held_q[p]),
           .port_en(cs_port_en[p]),
           .max_frame(cs_max_frame[p*KP_LEN_W+:KP_LEN_W]),
           .slot_grant(grant[p]),
           .slot_ready(port_ready[p]),
-          .slot_urgent(port_urgent[p]),
-          .slot_soon(port_soon[p]),
           .slot_data(port_data[p*KP_CELL_W+:KP_CELL_W]),
           .slot_first(port_first[p]),
           .slot_last(port_last[p]),
@@ -129,9 +113,9 @@ module kp_ingress (
     end
   endgenerate
 
-  // round-robin arbiter over the ports whose waiting cell has the nearest deadline
+  // round-robin merge over the ports with a cell at the head of their queue
   reg [SEL_W-1:0] last_port_q;
-  reg [NUM_PORTS-1:0] request;
+  wire [NUM_PORTS-1:0] request = port_ready;
   reg [SEL_W-1:0] grant_port;
   reg grant_any;
   reg [SEL_W:0] scan;
@@ -139,13 +123,6 @@ module kp_ingress (
   integer candidate;
 
   always @(*) begin
-    if (|port_urgent) begin
-      request = port_urgent;
-    end else if (|port_soon) begin
-      request = port_soon;
-    end else begin
-      request = port_ready;
-    end
     grant = {NUM_PORTS{1'b0}};
     grant_port = {SEL_W{1'b0}};
     grant_any = 1'b0;

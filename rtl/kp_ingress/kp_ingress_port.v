@@ -1,18 +1,16 @@
 module kp_ingress_port (
     clk,
     rst_n,
+    beat_offer,
     beat_valid,
     beat_data,
     beat_keep,
     beat_last,
     beat_user,
-    beat_held,
     port_en,
     max_frame,
     slot_grant,
     slot_ready,
-    slot_urgent,
-    slot_soon,
     slot_data,
     slot_first,
     slot_last,
@@ -36,6 +34,22 @@ module kp_ingress_port (
   localparam BEAT_BYTES_W = $clog2(BEAT_BYTES) + 1;
   localparam ROOM_W = KP_LEN_W + 1;
 
+  // cell queue, deep enough in KP4 to ride out a burst of short frames on every port
+  localparam QUEUE_DEPTH = (BEATS > 1) ? 128 : 4;
+  localparam QUEUE_ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam QUEUE_PTR_W = QUEUE_ADDR_W + 1;
+  localparam SIDE_W = 2 + KP_CELL_BYTES_W + KP_CERR_W;
+  localparam ENTRY_W = KP_CELL_W + SIDE_W;
+  localparam QUEUE_TWO_FREE = QUEUE_DEPTH - 2;
+  localparam [QUEUE_PTR_W-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_PTR_W-1:0];
+  localparam [QUEUE_PTR_W-1:0] QUEUE_ROOM_TWO = QUEUE_TWO_FREE[QUEUE_PTR_W-1:0];
+
+  // idle cycles that mark a frame boundary
+  localparam SYNC_IDLE = 16;
+  localparam SYNC_W = $clog2(SYNC_IDLE);
+  localparam SYNC_LAST_INT = SYNC_IDLE - 1;
+  localparam [SYNC_W-1:0] SYNC_LAST = SYNC_LAST_INT[SYNC_W-1:0];
+
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_RECV = 2'd1;
   localparam [1:0] ST_SKIP = 2'd2;
@@ -46,18 +60,16 @@ module kp_ingress_port (
 
   input wire clk;
   input wire rst_n;
+  input wire beat_offer;
   input wire beat_valid;
   input wire [MAC_W-1:0] beat_data;
   input wire [BEAT_BYTES-1:0] beat_keep;
   input wire beat_last;
   input wire beat_user;
-  input wire beat_held;
   input wire port_en;
   input wire [KP_LEN_W-1:0] max_frame;
   input wire slot_grant;
   output wire slot_ready;
-  output wire slot_urgent;
-  output wire slot_soon;
   output wire [KP_CELL_W-1:0] slot_data;
   output wire slot_first;
   output wire slot_last;
@@ -68,11 +80,11 @@ module kp_ingress_port (
 
   // input register
   reg ig_valid_s1;
+  reg ig_offer_s1;
   reg [MAC_W-1:0] ig_data_s1;
   reg [BEAT_BYTES_W-1:0] ig_bytes_s1;
   reg ig_last_s1;
   reg ig_user_s1;
-  reg ig_held_s1;
   reg ig_en_s1;
 
   // keep is contiguous from byte 0, so the byte count is the highest set lane plus one
@@ -91,17 +103,17 @@ module kp_ingress_port (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ig_valid_s1 <= 1'b0;
+      ig_offer_s1 <= 1'b1;
       ig_bytes_s1 <= {BEAT_BYTES_W{1'b0}};
       ig_last_s1 <= 1'b0;
       ig_user_s1 <= 1'b0;
-      ig_held_s1 <= 1'b0;
       ig_en_s1 <= 1'b0;
     end else begin
       ig_valid_s1 <= beat_valid;
+      ig_offer_s1 <= beat_offer;
       ig_bytes_s1 <= beat_bytes;
       ig_last_s1 <= beat_last;
       ig_user_s1 <= beat_user;
-      ig_held_s1 <= beat_held;
       ig_en_s1 <= port_en;
     end
   end
@@ -119,36 +131,63 @@ module kp_ingress_port (
     ig_data_s1 <= beat_data;
   end
 
+  // frame boundary search after reset
+  reg sync_q;
+  reg [SYNC_W-1:0] idle_run_q;
+  reg tail_seen_q;
+  reg tail_en_q;
+
+  wire tail_beat = ig_valid_s1 && !sync_q;
+  wire idle_done = !sync_q && !ig_offer_s1 && (idle_run_q == SYNC_LAST);
+  wire sync_found = (tail_beat && ig_last_s1) || idle_done;
+  wire tail_count = sync_found && (tail_seen_q || tail_beat) && (tail_en_q || (tail_beat && ig_en_s1));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_q <= 1'b0;
+      idle_run_q <= {SYNC_W{1'b0}};
+      tail_seen_q <= 1'b0;
+      tail_en_q <= 1'b0;
+    end else if (!sync_q) begin
+      sync_q <= sync_found;
+      idle_run_q <= ig_offer_s1 ? {SYNC_W{1'b0}} : idle_run_q + 1'b1;
+      if (tail_beat) begin
+        tail_seen_q <= 1'b1;
+        tail_en_q   <= tail_en_q || ig_en_s1;
+      end
+    end
+  end
+
   // frame state
   reg [1:0] state_q;
-  reg skip_sync_q;
-  reg skip_seen_en_q;
+  reg skip_count_q;
+  reg skip_en_q;
   reg [ROOM_W-1:0] room_q;
   reg [KP_CELL_BYTES_W-1:0] fill_q;
   reg first_q;
+  reg [1:0] queued_q;
   reg abort_pend_q;
 
-  // two-cell accumulator
-  reg [KP_CELL_BYTES_W-1:0] acc_bytes_q[0:1];
-  reg [1:0] acc_first_q;
-  reg [1:0] acc_last_q;
-  reg [KP_CERR_W-1:0] acc_err_q[0:1];
-  reg [1:0] acc_ready_q;
-  reg wr_slot_q;
-  reg rd_slot_q;
+  // cell queue state
+  reg [QUEUE_PTR_W-1:0] wr_ptr_q;
+  reg [QUEUE_PTR_W-1:0] commit_ptr_q;
+  reg [QUEUE_PTR_W-1:0] rd_ptr_q;
+  reg [QUEUE_PTR_W-1:0] count_q;
+  reg head_valid_q;
+
+  wire queue_full = (count_q == QUEUE_FULL);
+  wire queue_two = (count_q <= QUEUE_ROOM_TWO);
 
   // beat decode
+  wire in_sync_beat = ig_valid_s1 && sync_q;
   wire [ROOM_W-1:0] beat_bytes_ext = {{(ROOM_W - BEAT_BYTES_W) {1'b0}}, ig_bytes_s1};
   // a frame is cut at 255 cells even when MAX_FRAME allows up to 256, because
   // the charge and every cell count downstream are 8 bits wide
   wire [KP_LEN_W-1:0] frame_limit = (max_frame > FRAME_CAP) ? FRAME_CAP : max_frame;
   wire [ROOM_W-1:0] room_now = (state_q == ST_IDLE) ? {1'b0, frame_limit} : room_q;
-  wire fill_free = !acc_ready_q[wr_slot_q];
-  wire frame_start = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1 && !ig_held_s1 && !abort_pend_q;
-  wire frame_cont = ig_valid_s1 && (state_q == ST_RECV) && ig_en_s1;
-  // a beat with no free slot ends its frame with an abort cell, leaving the waiting cells intact
-  wire overflow = (frame_start || frame_cont) && !fill_free;
-  wire take = (frame_start || frame_cont) && fill_free;
+  wire frame_start = in_sync_beat && (state_q == ST_IDLE) && ig_en_s1;
+  wire frame_cont = in_sync_beat && (state_q == ST_RECV) && ig_en_s1;
+  wire take = frame_start || frame_cont;
   wire abort_now = (state_q == ST_RECV) && !ig_en_s1;
   wire over = take && ((beat_bytes_ext > room_now) || ((beat_bytes_ext == room_now) && !ig_last_s1));
   wire cell_first = frame_start || first_q;
@@ -158,16 +197,37 @@ module kp_ingress_port (
   // a cut leaves at most one cell of room, so the low bits of the room are enough
   wire [KP_CELL_BYTES_W-1:0] cut_bytes = fill_base + room_now[KP_CELL_BYTES_W-1:0];
   wire [KP_CELL_BYTES_W-1:0] close_bytes = over ? cut_bytes : fill_next;
-  wire close_cell = take && ((fill_next == CELL_FULL) || ig_last_s1 || over);
-  wire runt = take && ig_last_s1 && cell_first && !over && (fill_next < CELL_MIN);
-  wire fcs_err = take && ig_last_s1 && ig_user_s1 && !over && !runt;
-  wire abort_close = (abort_now && !first_q && fill_free) || (abort_pend_q && fill_free);
-  wire abort_defer = (abort_now && !first_q && !fill_free) || (frame_cont && !fill_free);
-  wire skip_end = ig_valid_s1 && ig_last_s1 && (state_q == ST_SKIP);
-  wire idle_skip = ig_valid_s1 && (state_q == ST_IDLE) && !frame_start;
-  wire sync_count = (skip_end && skip_sync_q && (skip_seen_en_q || ig_en_s1))
-                 || (idle_skip && ig_last_s1 && ig_en_s1);
+  wire close_last = ig_last_s1 || over;
+  wire close_cell = take && ((fill_next == CELL_FULL) || close_last);
+  wire runt = close_cell && ig_last_s1 && cell_first && !over && (fill_next < CELL_MIN);
+
+  // room: a first cell needs a second entry for the cell that completes the headers,
+  // and no frame starts queueing while an abort cell waits
+  wire room_first = !abort_pend_q && (close_last ? !queue_full : queue_two);
+  wire room_ok = cell_first ? room_first : !queue_full;
+  wire close_ok = close_cell && !runt && room_ok;
+  wire overflow = close_cell && !runt && !room_ok;
+  wire overflow_abort = overflow && !cell_first;
+
+  wire fcs_err = close_ok && ig_last_s1 && ig_user_s1 && !over;
+  wire cut = close_ok && over;
+
+  // a frame ended before its second cell is queued is taken back from the queue;
+  // after that it ends with an abort cell, which waits for an entry when the queue is full
+  wire abort_rewind = abort_now && (queued_q == 2'd1);
+  wire abort_cell_now = abort_now && (queued_q == 2'd2) && !queue_full;
+  wire abort_defer = (abort_now && (queued_q == 2'd2) && queue_full) || overflow_abort;
+  wire abort_pend_write = abort_pend_q && !queue_full;
+
+  wire skip_start = in_sync_beat && (state_q == ST_IDLE) && !ig_en_s1 && !ig_last_s1;
+  wire skip_end = in_sync_beat && (state_q == ST_SKIP) && ig_last_s1;
+  wire skip_beat_en = in_sync_beat && (state_q == ST_SKIP) && ig_en_s1;
+  wire skip_count = skip_end && skip_count_q && (skip_en_q || ig_en_s1);
+
+  // a KP1 cell is one beat, so the segment is not used there
+  // verilator lint_off UNUSEDSIGNAL
   wire [SEG_W-1:0] fill_seg;
+  // verilator lint_on UNUSEDSIGNAL
 
   generate
     if (BEATS > 1) begin : g_seg
@@ -180,126 +240,84 @@ module kp_ingress_port (
   // events
   always @(*) begin
     port_ev = {KP_IG_EV_W{1'b0}};
-    port_ev[KP_PS_RX_FRAMES] = ig_valid_s1 && (state_q == ST_IDLE) && ig_en_s1 && !ig_held_s1;
+    port_ev[KP_PS_RX_FRAMES] = frame_start;
     port_ev[KP_PS_DROP_RUNT] = runt;
     port_ev[KP_PS_DROP_FCS] = fcs_err;
-    port_ev[KP_PS_DROP_OVERSIZE] = over;
-    port_ev[KP_PS_DISCARD_SYNC] = sync_count;
+    port_ev[KP_PS_DROP_OVERSIZE] = cut;
+    port_ev[KP_PS_DISCARD_SYNC] = tail_count || skip_count;
+    port_ev[KP_IG_EV_OVERFLOW] = overflow;
   end
 
   // frame state update
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
-      skip_sync_q <= 1'b1;
-      skip_seen_en_q <= 1'b0;
+      skip_count_q <= 1'b0;
+      skip_en_q <= 1'b0;
       room_q <= {ROOM_W{1'b0}};
       fill_q <= {KP_CELL_BYTES_W{1'b0}};
       first_q <= 1'b0;
-      abort_pend_q <= 1'b0;
+      queued_q <= 2'd0;
     end else begin
       if (take) begin
         room_q  <= room_now - beat_bytes_ext;
         fill_q  <= close_cell ? {KP_CELL_BYTES_W{1'b0}} : fill_next;
         first_q <= cell_first && !close_cell;
+        if (frame_start) begin
+          queued_q <= close_ok ? 2'd1 : 2'd0;
+        end else if (close_ok && (queued_q != 2'd2)) begin
+          queued_q <= queued_q + 2'd1;
+        end
         if (ig_last_s1) begin
           state_q <= ST_IDLE;
-        end else if (over) begin
+        end else if (over || overflow) begin
           state_q <= ST_SKIP;
-          skip_sync_q <= 1'b0;
+          skip_count_q <= 1'b0;
         end else begin
           state_q <= ST_RECV;
         end
-      end else if (overflow) begin
-        fill_q <= {KP_CELL_BYTES_W{1'b0}};
-        first_q <= 1'b0;
-        state_q <= ig_last_s1 ? ST_IDLE : ST_SKIP;
-        skip_sync_q <= 1'b0;
       end else if (abort_now) begin
         fill_q <= {KP_CELL_BYTES_W{1'b0}};
         first_q <= 1'b0;
         state_q <= (ig_valid_s1 && ig_last_s1) ? ST_IDLE : ST_SKIP;
-        skip_sync_q <= 1'b0;
-      end else if (idle_skip && !ig_last_s1) begin
-        // frame seen starting while disabled, held across reset, or while an abort cell waits for a slot
+        skip_count_q <= 1'b0;
+      end else if (skip_start) begin
+        // a frame that starts while the port is disabled
         state_q <= ST_SKIP;
-        skip_sync_q <= 1'b1;
-        skip_seen_en_q <= ig_en_s1;
+        skip_count_q <= 1'b1;
+        skip_en_q <= 1'b0;
       end else if (skip_end) begin
         state_q <= ST_IDLE;
-        skip_seen_en_q <= 1'b0;
-      end else if (ig_valid_s1 && (state_q == ST_SKIP) && ig_en_s1) begin
-        skip_seen_en_q <= 1'b1;
+      end else if (skip_beat_en) begin
+        skip_en_q <= 1'b1;
       end
-
-      if (abort_defer) begin
-        abort_pend_q <= 1'b1;
-      end else if (abort_close) begin
-        abort_pend_q <= 1'b0;
-      end
-    end
-  end
-
-  // accumulator control
-  wire slot_push = (close_cell && !runt) || abort_close;
-  wire [KP_CELL_BYTES_W-1:0] push_bytes = take ? close_bytes : (abort_now ? fill_q : {KP_CELL_BYTES_W{1'b0}});
-  wire push_first = take ? cell_first : 1'b0;
-  wire push_last = take ? (ig_last_s1 || over) : 1'b1;
-  reg [KP_CERR_W-1:0] push_err;
-
-  always @(*) begin
-    push_err = {KP_CERR_W{1'b0}};
-    if (take) begin
-      push_err[KP_CERR_FCS] = fcs_err;
-      push_err[KP_CERR_OVERSIZE] = over;
-    end else begin
-      push_err[KP_CERR_ABORT] = 1'b1;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_ready_q <= 2'b00;
-      acc_first_q <= 2'b00;
-      acc_last_q <= 2'b00;
-      acc_bytes_q[0] <= {KP_CELL_BYTES_W{1'b0}};
-      acc_bytes_q[1] <= {KP_CELL_BYTES_W{1'b0}};
-      acc_err_q[0] <= {KP_CERR_W{1'b0}};
-      acc_err_q[1] <= {KP_CERR_W{1'b0}};
-      wr_slot_q <= 1'b0;
-      rd_slot_q <= 1'b0;
-    end else begin
-      if (slot_grant) begin
-        acc_ready_q[rd_slot_q] <= 1'b0;
-        rd_slot_q <= !rd_slot_q;
-      end
-      if (slot_push) begin
-        acc_ready_q[wr_slot_q] <= 1'b1;
-        acc_bytes_q[wr_slot_q] <= push_bytes;
-        acc_first_q[wr_slot_q] <= push_first;
-        acc_last_q[wr_slot_q] <= push_last;
-        acc_err_q[wr_slot_q] <= push_err;
-        wr_slot_q <= !wr_slot_q;
-      end
+      abort_pend_q <= 1'b0;
+    end else if (abort_defer) begin
+      abort_pend_q <= 1'b1;
+    end else if (abort_pend_write) begin
+      abort_pend_q <= 1'b0;
     end
   end
 
-  // accumulator data, one beat segment per write, each segment behind its own gate
-  wire [2*KP_CELL_W-1:0] acc_data_all;
+  // cell assembly, one beat segment per write, each segment behind its own gate
+  wire [KP_CELL_W-1:0] cell_data;
 
-  genvar slot;
   genvar seg;
   generate
-    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
+    if (BEATS > 1) begin : g_asm
       for (seg = 0; seg < BEATS; seg = seg + 1) begin : g_part
-        localparam [0:0] SLOT_INDEX = slot;
         localparam [SEG_W-1:0] SEG_INDEX = seg;
         wire seg_clk;
         reg [MAC_W-1:0] seg_q;
 
         kp_clock_gate u_seg_gate (
             .clk(clk),
-            .gate_en(take && (wr_slot_q == SLOT_INDEX) && (fill_seg == SEG_INDEX)),
+            .gate_en(take && (fill_seg == SEG_INDEX) && !close_cell),
             .test_en(1'b0),
             .gate_clk(seg_clk)
         );
@@ -308,24 +326,85 @@ module kp_ingress_port (
           seg_q <= ig_data_s1;
         end
 
-        assign acc_data_all[slot*KP_CELL_W+seg*MAC_W+:MAC_W] = seg_q;
+        // the closing beat goes straight to the queue
+        assign cell_data[seg*MAC_W+:MAC_W] = (take && (fill_seg == SEG_INDEX)) ? ig_data_s1 : seg_q;
       end
+    end else begin : g_noasm
+      assign cell_data = ig_data_s1;
     end
   endgenerate
 
-  assign slot_ready = acc_ready_q[rd_slot_q];
-  // deadline of the waiting cell: now when the other slot is full and a beat comes next,
-  // soon when the other slot is full or two beats from full
-  wire other_full = (&acc_ready_q) || slot_push;
-  wire [KP_CELL_BYTES_W-1:0] fill_after = !take ? fill_q : (close_cell ? {KP_CELL_BYTES_W{1'b0}} : fill_next);
+  // queue write
+  wire push_abort = abort_cell_now || abort_pend_write;
+  wire push = close_ok || push_abort;
+  wire [KP_CELL_BYTES_W-1:0] push_bytes = close_ok ? close_bytes : (abort_cell_now ? fill_q : {KP_CELL_BYTES_W{1'b0}});
+  wire push_first = close_ok && cell_first;
+  wire push_last = close_ok ? close_last : 1'b1;
+  wire push_commit = push && !(push_first && !push_last);
+  reg [KP_CERR_W-1:0] push_err;
 
-  assign slot_urgent = slot_ready && other_full && beat_valid;
-  assign slot_soon = slot_ready && (other_full || fill_after[KP_CELL_BYTES_W-2]);
-  assign slot_data = rd_slot_q ? acc_data_all[KP_CELL_W+:KP_CELL_W] : acc_data_all[0+:KP_CELL_W];
-  assign slot_first = acc_first_q[rd_slot_q];
-  assign slot_last = acc_last_q[rd_slot_q];
-  assign slot_bytes = acc_bytes_q[rd_slot_q];
-  assign slot_err = acc_err_q[rd_slot_q];
-  assign port_busy = ig_valid_s1 || (state_q == ST_RECV) || (|acc_ready_q) || abort_pend_q;
+  always @(*) begin
+    push_err = {KP_CERR_W{1'b0}};
+    if (close_ok) begin
+      push_err[KP_CERR_FCS] = fcs_err;
+      push_err[KP_CERR_OVERSIZE] = over;
+    end else begin
+      push_err[KP_CERR_ABORT] = 1'b1;
+    end
+  end
+
+  // queue read, ahead of the grant so that the head is always a registered read
+  wire pop = (commit_ptr_q != rd_ptr_q) && (!head_valid_q || slot_grant);
+  wire [QUEUE_PTR_W-1:0] wr_ptr_next = wr_ptr_q + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= {QUEUE_PTR_W{1'b0}};
+      commit_ptr_q <= {QUEUE_PTR_W{1'b0}};
+      rd_ptr_q <= {QUEUE_PTR_W{1'b0}};
+      count_q <= {QUEUE_PTR_W{1'b0}};
+      head_valid_q <= 1'b0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= wr_ptr_next;
+      end else if (abort_rewind) begin
+        wr_ptr_q <= commit_ptr_q;
+      end
+      if (push_commit) begin
+        commit_ptr_q <= wr_ptr_next;
+      end
+      if (pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      count_q <= count_q + {{(QUEUE_PTR_W - 1) {1'b0}}, push} - {{(QUEUE_PTR_W - 1) {1'b0}}, pop}
+               - {{(QUEUE_PTR_W - 1) {1'b0}}, abort_rewind};
+      if (pop) begin
+        head_valid_q <= 1'b1;
+      end else if (slot_grant) begin
+        head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  wire [ENTRY_W-1:0] entry_in = {push_first, push_last, push_bytes, push_err, cell_data};
+  wire [ENTRY_W-1:0] entry_out;
+
+  kp_ram_1r1w #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_queue (
+      .clk(clk),
+      .wr_en(push),
+      .wr_addr(wr_ptr_q[QUEUE_ADDR_W-1:0]),
+      .wr_data(entry_in),
+      .rd_en(pop),
+      .rd_addr(rd_ptr_q[QUEUE_ADDR_W-1:0]),
+      .rd_data(entry_out)
+  );
+
+  assign slot_ready = head_valid_q;
+  assign {slot_first, slot_last, slot_bytes, slot_err, slot_data} = entry_out;
+  assign port_busy = ig_valid_s1 || !sync_q || (state_q == ST_RECV) || (count_q != {QUEUE_PTR_W{1'b0}})
+                   || head_valid_q || abort_pend_q;
 
 endmodule

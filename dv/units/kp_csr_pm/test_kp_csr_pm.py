@@ -25,7 +25,9 @@ QP_DATA_HI = 0x068
 QP_CMD = 0x06C
 TIME_US = 0x070
 GLOBAL_COUNTERS = 10
-PORT_COUNTERS = 16
+PORT_COUNTERS = 17
+# counter index of each event bit; the ingress overflow event, last in its group, is counter 16
+EVENT_INDEX = {"ig_ev": (0, 1, 2, 3, 4, 16), "ic_ev": (5, 6, 7), "ad_ev": tuple(range(8, 14)), "pf_ev": (14, 15)}
 REASONS = 4
 
 
@@ -192,11 +194,10 @@ async def counters_count_their_events(dut):
     dut_events = {}
     expected_port = [[0] * PORT_COUNTERS for _ in range(bench.num_ports)]
     expected_global = [0] * GLOBAL_COUNTERS
-    offsets = {"ig_ev": 0, "ic_ev": 5, "ad_ev": 8, "pf_ev": 14}
     for name, width in PORT_EVENT_WIDTHS.items():
         for port in range(bench.num_ports):
             for bit in range(width):
-                index = offsets[name] + bit
+                index = EVENT_INDEX[name][bit]
                 count = 1 + (port * PORT_COUNTERS + index) % 5
                 for _ in range(count):
                     await bench.pulse(name, 1 << (port * width + bit))
@@ -215,9 +216,9 @@ async def counters_count_their_events(dut):
     expected_global[9] += 3
 
     # all events of a vector in one cycle
-    await bench.pulse("ig_ev", (1 << (5 * bench.num_ports)) - 1)
+    await bench.pulse("ig_ev", (1 << (6 * bench.num_ports)) - 1)
     for port in range(bench.num_ports):
-        for index in range(5):
+        for index in EVENT_INDEX["ig_ev"]:
             expected_port[port][index] += 1
     del dut_events
     await check_all_counters(bench, expected_port, expected_global)

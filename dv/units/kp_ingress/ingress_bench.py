@@ -60,8 +60,10 @@ def split_cells(data, last_err, zero_tail=False):
 
 
 def aborted_cells(received, beat_bytes):
-    """Cells of a frame whose port was disabled after `received` bytes had been taken."""
-    if beat_bytes < CELL_BYTES and len(received) < CELL_BYTES:
+    """Cells of a frame whose port was disabled after `received` bytes had been taken.
+
+    A frame ended before its second cell was queued is taken back whole."""
+    if len(received) < 2 * CELL_BYTES:
         return []
     if len(received) % CELL_BYTES == 0:
         return split_cells(received, CERR_ABORT, zero_tail=True)

@@ -22,7 +22,7 @@ module kp_ingress_tb #(
     output logic [                  6:0] ig_cell_bytes,
     output logic [                  2:0] ig_cell_err,
     output logic [        NUM_PORTS-1:0] ig_busy,
-    output logic [      NUM_PORTS*5-1:0] ig_ev,
+    output logic [      NUM_PORTS*6-1:0] ig_ev,
     output logic [        NUM_PORTS-1:0] cs_rx_clk_en
 );
 

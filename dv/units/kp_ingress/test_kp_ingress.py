@@ -3,6 +3,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
+SYNC_IDLE = 16
+
 from ingress_bench import (EV_COUNT, EV_FCS, EV_NAMES, EV_OVERSIZE, EV_RUNT, EV_SYNC, IngressBench,
                            aborted_cells, compare, expected_cells, frame_bytes, paced_gap)
 
@@ -115,7 +117,7 @@ async def disable_mid_frame(dut):
             received = b"".join(frame[offset:offset + size] for offset, size, enabled in item.accepted if enabled)
             assert len(received) < len(frame), "the frame ended before the port was disabled"
             want = aborted_cells(received, bench.beat_bytes)
-            check_port(bench, port, want, [1, 0, 0, 0, 0])
+            check_port(bench, port, want, [1, 0, 0, 0, 0, 0])
             # the next frame arrives whole
             frame = frame_bytes(bench.rng, 130)
             bench.send(port, frame)
@@ -184,18 +186,18 @@ async def first_frame_after_reset(dut):
     bench = IngressBench(dut, 11)
     full = (1 << bench.num_ports) - 1
     await bench.start(port_en=full)
-    await bench.wait(1)
+    await bench.wait(SYNC_IDLE + 2)
     want = {}
     for port in range(bench.num_ports):
         frame = frame_bytes(bench.rng, 100 + 30 * port)
         bench.send(port, frame)
         want[port] = expected_cells(frame, 9216)
     await bench.drain()
-    # a reset while every MAC is idle, and frames that start two cycles after it
+    # a reset while every MAC is idle, and frames that start once the port has seen 16 idle cycles
     dut.rst_n.value = 0
     await bench.wait(3)
     dut.rst_n.value = 1
-    await bench.wait(2)
+    await bench.wait(SYNC_IDLE + 2)
     again = {}
     for port in range(bench.num_ports):
         frame = frame_bytes(bench.rng, 200)
@@ -220,7 +222,10 @@ async def first_frame_after_reset(dut):
 
 @cocotb.test()
 async def full_rate(dut):
-    """Back-to-back frames at one beat per cycle: the cell bus never leaves a bubble."""
+    """Back-to-back frames at one beat per cycle: the merge keeps the cell bus busy.
+
+    A frame's first cell waits in its queue until its second cell is queued, so the bus can idle for a few
+    cycles when every port's next cell is such a first cell."""
     bench = await synced(dut, 7)
     if bench.num_ports == 1:
         lengths = [65] * 200 + [64] * 50 + [129] * 50
@@ -238,7 +243,7 @@ async def full_rate(dut):
         compare(port, bench.take_cells(port), want[port])
     cycles = bench.bus_cycles
     busy_span = cycles[-1] - cycles[0] + 1
-    assert busy_span == len(cycles), f"{len(cycles)} cells took {busy_span} cycles"
+    assert busy_span <= len(cycles) + len(cycles) // 100, f"{len(cycles)} cells took {busy_span} cycles"
 
 
 @cocotb.test()

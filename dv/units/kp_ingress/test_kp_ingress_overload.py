@@ -1,4 +1,4 @@
-"""Four ports over the line rate: a full accumulator ends a frame with an abort cell, never a broken one."""
+"""Four ports over the line rate: a frame that finds its cell queue full is dropped whole or ended by an abort cell, and counted."""
 
 import cocotb
 
@@ -21,7 +21,7 @@ def frames_of(cells):
 
 @cocotb.test()
 async def overload_aborts_frames(dut):
-    """Short frames at one beat per cycle on every port, far above the line rate."""
+    """Short and long frames at one beat per cycle on every port: each frame is whole, ended by an abort, or gone."""
     bench = IngressBench(dut, 31)
     await bench.start(port_en=0)
     for port in range(bench.num_ports):
@@ -30,11 +30,11 @@ async def overload_aborts_frames(dut):
     bench.set_port_en((1 << bench.num_ports) - 1)
     sent = {}
     for port in range(bench.num_ports):
-        sent[port] = [frame_bytes(bench.rng, bench.rng.choice((65, 66, 80, 129, 130))) for _ in range(300)]
+        sent[port] = [frame_bytes(bench.rng, bench.rng.choice((65, 66, 80, 129, 193, 700))) for _ in range(400)]
         for frame in sent[port]:
             bench.send(port, frame)
     await bench.drain(limit=100_000)
-    aborted = whole = 0
+    aborted = whole = counted = 0
     for port in range(bench.num_ports):
         index = 0
         for cells in frames_of(bench.take_cells(port)):
@@ -51,9 +51,10 @@ async def overload_aborts_frames(dut):
                 assert data == sent[port][index] and cells[-1].err == 0, f"port {port}: a whole frame changed"
                 whole += 1
             index += 1
-    assert aborted > 0 and whole > 0, f"{aborted} aborted and {whole} whole frames"
-
-
+        counted += bench.take_events(port)[EV_OVERFLOW]
+    total = sum(len(frames) for frames in sent.values())
+    assert whole + counted == total, f"{total} frames, {whole} whole, {counted} counted"
+    assert counted > aborted, f"{aborted} aborted, {counted - aborted} dropped whole"
 
 async def overload_run(dut, seed, lengths, frames_per_port):
     """Every port at one beat per cycle with the given lengths; returns the bench and the frames sent."""
@@ -77,12 +78,14 @@ async def overflow_header_cells_whole(dut):
 
     An abort cell that came second gave the parser a zero-length second cell, so the QPN of an IPv6 RoCEv2
     frame (BTH bytes 67 to 69) read as zero and the frame was counted as an unknown QP."""
-    bench, _ = await overload_run(dut, 41, (65, 66, 129, 200), 60)
+    bench, _ = await overload_run(dut, 41, (65, 129, 193, 257), 400)
     short = []
     for port in range(bench.num_ports):
         for cells in frames_of(bench.take_cells(port)):
-            if cells[-1].err & CERR_ABORT and len(cells) < 3:
-                short.append((port, cells))
+            if cells[-1].err & CERR_ABORT:
+                if len(cells) < 3 or any(len(cell.data) < 64 for cell in cells[:2]):
+                    short.append((port, cells))
+    assert sum(bench.take_events(port)[EV_OVERFLOW] for port in range(bench.num_ports)) > 0, "no frame overflowed"
     assert not short, f"{len(short)} frames ended by an abort before their second cell: {short[:3]}"
 
 
@@ -92,7 +95,8 @@ async def overflow_every_frame_counted(dut):
 
     An overflow ended the frame as an abort, whose verdict has no counter, so a frame admitted on its
     first two cells was counted in ADMIT and in no drop counter."""
-    bench, sent = await overload_run(dut, 42, (65, 66, 129, 200), 60)
+    bench, sent = await overload_run(dut, 42, (65, 129, 193, 257), 400)
+    counted = 0
     for port in range(bench.num_ports):
         whole = aborted = 0
         for cells in frames_of(bench.take_cells(port)):
@@ -106,3 +110,5 @@ async def overflow_every_frame_counted(dut):
             f"port {port}: {len(sent[port])} frames, {whole} whole, {aborted} aborted, "
             f"{events[EV_OVERFLOW]} counted")
         assert aborted <= events[EV_OVERFLOW]
+        counted += events[EV_OVERFLOW]
+    assert counted > 0, "no frame overflowed"
