@@ -105,6 +105,7 @@ class Mac:
         self.driving = False
         self.beat = (0, 0, 0, 0)
         self.hold_beat = False
+        self.stalled = False
 
     def idle(self):
         return self.current is None and not self.queue and self.gap == 0 and not self.driving
@@ -124,6 +125,8 @@ class Mac:
             return
         if self.gap > 0:
             self.gap -= 1
+            return
+        if self.stalled:
             return
         if self.current is None and self.queue:
             self.current = self.queue.pop(0)

@@ -343,3 +343,96 @@ async def max_frame_above_cell_limit(dut):
         await bench.drain()
         check_port(bench, port, want_cells, want_events)
         assert want_events[EV_OVERSIZE] == 2
+
+
+async def stall_inside(bench, port, length, beats):
+    """Starts a frame on the port and holds tvalid low once `beats` beats of it were accepted."""
+    item = bench.send(port, frame_bytes(bench.rng, length))
+    mac = bench.macs[port]
+    while len(item.accepted) < beats:
+        await FallingEdge(bench.dut.clk)
+    mac.stalled = True
+    while mac.driving:
+        await FallingEdge(bench.dut.clk)
+    return item
+
+
+@cocotb.test()
+async def reset_inside_frame_tvalid_low(dut):
+    """A MAC inside a frame with tvalid low when reset ends: the tail is discarded and counted, never delivered."""
+    bench = IngressBench(dut, 21)
+    full = (1 << bench.num_ports) - 1
+    await bench.start(port_en=full)
+    await bench.wait(SYNC_IDLE + 2)
+    for idle in (1, 5, SYNC_IDLE - 4):
+        items = [await stall_inside(bench, port, 1000, 3) for port in range(bench.num_ports)]
+        dut.rst_n.value = 0
+        await bench.wait(3)
+        for port in range(bench.num_ports):
+            bench.take_cells(port)
+            bench.take_events(port)
+        dut.rst_n.value = 1
+        await bench.wait(idle)
+        for mac in bench.macs:
+            mac.stalled = False
+        nexts = [frame_bytes(bench.rng, 150) for _ in range(bench.num_ports)]
+        for port in range(bench.num_ports):
+            bench.send(port, nexts[port])
+        await bench.drain()
+        for port in range(bench.num_ports):
+            assert items[port].accepted[-1][0] + items[port].accepted[-1][1] == 1000
+            cells, events = expected_cells(nexts[port], 9216)
+            events[EV_SYNC] = 1
+            check_port(bench, port, cells, events)
+
+
+@cocotb.test()
+async def enable_inside_frame_tvalid_low(dut):
+    """A port enabled while its MAC is inside a frame with tvalid low discards the tail and counts it."""
+    bench = IngressBench(dut, 22)
+    await bench.start(port_en=0)
+    await bench.wait(SYNC_IDLE + 2)
+    for port in range(bench.num_ports):
+        await stall_inside(bench, port, 700, 2)
+        await bench.wait(SYNC_IDLE + 10)
+        bench.set_port_en(1 << port)
+        await bench.wait(3)
+        bench.macs[port].stalled = False
+        frame = frame_bytes(bench.rng, 200)
+        bench.send(port, frame)
+        await bench.drain()
+        cells, events = expected_cells(frame, 9216)
+        events[EV_SYNC] = 1
+        check_port(bench, port, cells, events)
+        bench.set_port_en(0)
+        await bench.wait(2)
+
+
+@cocotb.test()
+async def frame_boundary_through_hold(dut):
+    """Ready held low after reset: a MAC idle for 16 cycles first is in sync, one that offers earlier is not."""
+    bench = IngressBench(dut, 23)
+    full = (1 << bench.num_ports) - 1
+    await bench.start(port_en=full)
+    for early, discarded in ((2, True), (SYNC_IDLE + 4, False)):
+        dut.rst_n.value = 0
+        await bench.wait(3)
+        dut.rst_n.value = 1
+        bench.hold = 1
+        bench.apply()
+        await bench.wait(early)
+        frames = [frame_bytes(bench.rng, 300) for _ in range(bench.num_ports)]
+        for port in range(bench.num_ports):
+            bench.send(port, frames[port])
+        await bench.wait(60)
+        bench.hold = 0
+        bench.apply()
+        await bench.drain()
+        for port in range(bench.num_ports):
+            if discarded:
+                events = [0] * EV_COUNT
+                events[EV_SYNC] = 1
+                check_port(bench, port, [], events)
+            else:
+                cells, events = expected_cells(frames[port], 9216)
+                check_port(bench, port, cells, events)
