@@ -155,6 +155,7 @@ class IngressBench:
         self.cells = {p: [] for p in range(self.num_ports)}
         self.events = {p: [0] * EV_COUNT for p in range(self.num_ports)}
         self.ev_width = len(dut.ig_ev) // self.num_ports
+        self.first_overflow = None
         self.cycle = 0
         self.watchdog = watchdog
         self.port_en = 0
@@ -224,6 +225,8 @@ class IngressBench:
                 for k in range(min(EV_COUNT, self.ev_width)):
                     if (ev >> (port * self.ev_width + k)) & 1:
                         self.events[port][k] += 1
+                        if k == EV_OVERFLOW and self.first_overflow is None:
+                            self.first_overflow = self.cycle
             accepted = tvalid & tready
             enabled = int(dut.cs_port_en.value)
             await FallingEdge(dut.clk)
