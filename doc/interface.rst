@@ -274,8 +274,10 @@ FCS error        ``tuser`` high on the last beat                              ``
 
 A runt never enters the buffer. An oversize frame is cut at ``MAX_FRAME``
 bytes, and the rest is discarded up to its last beat. A port disabled in the
-middle of a frame ends that frame, which is then dropped with no counter. Each
-of these frames is counted once, in the first matching row.
+middle of a frame ends that frame, which is then dropped with no counter. Such a
+frame leaves no cell when fewer than two of its cells had been queued, and
+otherwise ends with an abort cell. Each of these frames is counted once, in the
+first matching row.
 
 Cell queue overflow
 -------------------
@@ -308,21 +310,24 @@ The merge serves every port with a cell at least once in every four cycles. A
 port that presents a beat every cycle brings ``c / b`` cells a cycle for frames
 of b beats and c cells, so its queue grows only while that exceeds the share
 the other ports leave it. The table gives how long ports may present a beat in
-every cycle, from an empty queue, before the first frame is dropped.
+every cycle, from an empty queue, before the first frame is dropped. The
+guaranteed figure follows from the queue depth and the merge rate. The measured
+figure is the first drop seen by the unit tests ``ingress_kp1_burst`` and
+``ingress_kp4_burst``, in which the ports at 25 Gb/s carry 65-byte frames.
 
-=====  ======================================  ========================  ==================================
-Build  Load                                    Frames of the burst       Beats in every cycle, at least
-=====  ======================================  ========================  ==================================
-KP1    the port                                any                       no limit
-KP4    one port, the other three at 25 Gb/s    any                       1,900 cycles (30,400 bytes)
-KP4    one port, the other three at 25 Gb/s    9,216 bytes               no limit
-KP4    all four ports                          any                       800 cycles (12,800 bytes a port)
-KP4    all four ports                          multiples of 64 bytes     no limit
-=====  ======================================  ========================  ==================================
+=====  ====================================  =====================  ==============================  ============================
+Build  Load                                  Frames of the burst    Guaranteed                      Measured
+=====  ====================================  =====================  ==============================  ============================
+KP1    the port                              any                    no limit                        no drop in 8,000 cycles
+KP4    one port, the other three at 25 Gb/s  any                    1,900 cycles (30,400 bytes)     first drop after 2,015
+KP4    one port, the other three at 25 Gb/s  9,216 bytes            no limit                        no drop in four frames
+KP4    all four ports                        any                    800 cycles (12,800 bytes each)  first drop after 850
+KP4    all four ports                        multiples of 64 bytes  no limit                        no drop in eight frames each
+=====  ====================================  =====================  ==============================  ============================
 
 The worst frames are those of 65 bytes, which take five beats and two cells.
-The figures are derived from the queue depth and the merge rate and are
-confirmed by the unit test ``ingress_kp4_burst``.
+Once the first cell of a frame has found room, its later cells arrive no faster
+than the merge serves the port, so an overflow in practice drops a frame whole.
 
 Classification
 --------------
