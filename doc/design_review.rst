@@ -276,5 +276,50 @@ except where the last column says otherwise.
        25 Gb/s a port, the per-port accumulators overflow, frames are lost
        without a count and two were misparsed.
      - medium
-     - Not fixed. The specification names no counter for an ingress overflow.
-     - Top-level test ``top_kp4_rate_overload``, a known issue.
+     - Each port writes its cells into a queue of its own (128 cells in KP4)
+       that the merge reads in round robin. A frame whose first cell finds
+       fewer than two free entries is dropped whole, and every overflowed
+       frame is counted in ``DROP_OVERFLOW``. The burst tolerance is stated
+       in the specification.
+     - Unit tests ``ingress_kp4_overload`` and ``ingress_kp4_burst``, and
+       top-level test ``top_kp4_rate_overload``.
+   * - D-9
+     - An overflow after a frame's first cell ended the frame with a
+       zero-byte abort cell as its second cell. The parser forms the header
+       event from the second cell and reads bytes past its length as zero, so
+       the QPN of an IPv6 RoCEv2 frame (BTH bytes 67 to 69) read as zero and
+       the frame was counted in ``DROP_UNKNOWN_QP`` although its QP was
+       installed. A disable at the same point did the same.
+     - high
+     - A frame's first cell is queued only with room for its second, and is
+       not passed to the merge until its second cell is queued. A frame that
+       ends before that is taken back from the queue and leaves no cell.
+     - Unit tests ``ingress_kp4_overload`` (``overflow_header_cells_whole``)
+       and ``ingress_kp4`` (``disable_mid_frame``).
+   * - D-10
+     - A frame that overflowed after admission ended as an abort, whose
+       verdict has no counter, so it was counted in ``ADMIT`` and in no drop
+       counter.
+     - high
+     - Every overflowed frame is counted in ``DROP_OVERFLOW`` at the port.
+     - Unit test ``ingress_kp4_overload`` (``overflow_every_frame_counted``)
+       and unit test ``csr_pm_kp4`` (``counters_count_their_events``).
+   * - D-11
+     - A MAC inside a frame with ``tvalid`` low when reset ended could not be
+       told from one between frames, so the tail of the frame was taken as a
+       new frame.
+     - medium
+     - A port leaves reset out of sync and discards beats as a frame tail
+       until it accepts ``tlast`` or sees ``tvalid`` low for 16 cycles. The
+       MAC must not hold ``tvalid`` low that long inside a frame.
+     - Unit tests ``ingress_kp1`` and ``ingress_kp4``
+       (``reset_inside_frame_tvalid_low``, ``enable_inside_frame_tvalid_low``,
+       ``frame_boundary_through_hold``).
+   * - D-12
+     - The cells of a failed frame count as held from the cycle after its
+       verdict, while its charge leaves ``charged_total`` two cycles later,
+       so the cap was stricter in those cycles than the specification said.
+     - low
+     - The specification states the timing as the design has it.
+     - Unit test ``admit_kp1`` (``cap_boundary``) covers the cap check, not
+       these two cycles.
