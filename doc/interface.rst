@@ -311,19 +311,19 @@ port that presents a beat every cycle brings ``c / b`` cells a cycle for frames
 of b beats and c cells, so its queue grows only while that exceeds the share
 the other ports leave it. The table gives how long ports may present a beat in
 every cycle, from an empty queue, before the first frame is dropped. The
-guaranteed figure follows from the queue depth and the merge rate. The measured
-figure is the first drop seen by the unit tests ``ingress_kp1_burst`` and
+derived figure follows from the queue depth and the merge rate, rounded down.
+The measured figure is the first drop seen by the unit tests ``ingress_kp1_burst`` and
 ``ingress_kp4_burst``, in which the ports at 25 Gb/s carry 65-byte frames.
 
-=====  ====================================  =====================  ==============================  ============================
-Build  Load                                  Frames of the burst    Guaranteed                      Measured
-=====  ====================================  =====================  ==============================  ============================
+=====  ====================================  =====================  ==============================  =============================
+Build  Load                                  Frames of the burst    Derived                         Measured
+=====  ====================================  =====================  ==============================  =============================
 KP1    the port                              any                    no limit                        no drop in 8,000 cycles
-KP4    one port, the other three at 25 Gb/s  any                    1,900 cycles (30,400 bytes)     first drop after 2,015
+KP4    one port, the other three at 25 Gb/s  any                    1,900 cycles (30,400 bytes)     first drop after 2,015 cycles
 KP4    one port, the other three at 25 Gb/s  9,216 bytes            no limit                        no drop in four frames
-KP4    all four ports                        any                    800 cycles (12,800 bytes each)  first drop after 850
+KP4    all four ports                        any                    800 cycles (12,800 bytes each)  first drop after 850 cycles
 KP4    all four ports                        multiples of 64 bytes  no limit                        no drop in eight frames each
-=====  ====================================  =====================  ==============================  ============================
+=====  ====================================  =====================  ==============================  =============================
 
 The worst frames are those of 65 bytes, which take five beats and two cells.
 Once the first cell of a frame has found room, its later cells arrive no faster
