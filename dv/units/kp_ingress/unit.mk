@@ -32,3 +32,4 @@ ingress_kp4_burst.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/
 ingress_kp4_burst.MODULE := test_kp_ingress_burst
 ingress_kp4_burst.PARAMS := NUM_PORTS=4 MAC_W=128
 ingress_kp4_burst.DEFINES := KP_CHK_ALLOW_OVERLOAD
+ingress_kp4_burst.SIGNOFF := yes
