@@ -61,7 +61,7 @@ module kp_ingress (
   wire rx_ready = !cs_rx_hold;
   assign mac_rx_tready = {NUM_PORTS{rx_ready}};
 
-  // per-port accumulators
+  // per-port cell queues
   wire [NUM_PORTS-1:0] port_ready;
   wire [NUM_PORTS*KP_CELL_W-1:0] port_data;
   wire [NUM_PORTS-1:0] port_first;
