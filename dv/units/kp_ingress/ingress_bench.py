@@ -14,8 +14,9 @@ MIN_FRAME = 64
 CERR_FCS = 1
 CERR_OVERSIZE = 2
 CERR_ABORT = 4
-EV_RX, EV_RUNT, EV_FCS, EV_OVERSIZE, EV_SYNC = range(5)
-EV_NAMES = ("rx_frames", "runt", "fcs", "oversize", "discard_sync")
+EV_RX, EV_RUNT, EV_FCS, EV_OVERSIZE, EV_SYNC, EV_OVERFLOW = range(6)
+EV_NAMES = ("rx_frames", "runt", "fcs", "oversize", "discard_sync", "overflow")
+EV_COUNT = len(EV_NAMES)
 LINE_RATE_GBPS = 25
 CLOCK_MHZ = 333
 WIRE_OVERHEAD = 20
@@ -29,7 +30,7 @@ def frame_bytes(rng, length):
 
 def expected_cells(frame, max_frame, tuser=False):
     """Cells of one frame received from its start, and the events it raises."""
-    events = [0] * 5
+    events = [0] * EV_COUNT
     events[EV_RX] = 1
     if len(frame) < MIN_FRAME and len(frame) <= max_frame:
         events[EV_RUNT] = 1
@@ -59,8 +60,10 @@ def split_cells(data, last_err, zero_tail=False):
 
 
 def aborted_cells(received, beat_bytes):
-    """Cells of a frame whose port was disabled after `received` bytes had been taken."""
-    if beat_bytes < CELL_BYTES and len(received) < CELL_BYTES:
+    """Cells of a frame whose port was disabled after `received` bytes had been taken.
+
+    A frame ended before its second cell was queued is taken back whole."""
+    if len(received) < 2 * CELL_BYTES:
         return []
     if len(received) % CELL_BYTES == 0:
         return split_cells(received, CERR_ABORT, zero_tail=True)
@@ -102,6 +105,7 @@ class Mac:
         self.driving = False
         self.beat = (0, 0, 0, 0)
         self.hold_beat = False
+        self.stalled = False
 
     def idle(self):
         return self.current is None and not self.queue and self.gap == 0 and not self.driving
@@ -121,6 +125,8 @@ class Mac:
             return
         if self.gap > 0:
             self.gap -= 1
+            return
+        if self.stalled:
             return
         if self.current is None and self.queue:
             self.current = self.queue.pop(0)
@@ -147,7 +153,9 @@ class IngressBench:
         self.beat_bytes = self.mac_w // 8
         self.macs = [Mac(p, self.beat_bytes, self.rng) for p in range(self.num_ports)]
         self.cells = {p: [] for p in range(self.num_ports)}
-        self.events = {p: [0] * 5 for p in range(self.num_ports)}
+        self.events = {p: [0] * EV_COUNT for p in range(self.num_ports)}
+        self.ev_width = len(dut.ig_ev) // self.num_ports
+        self.first_overflow = None
         self.cycle = 0
         self.watchdog = watchdog
         self.port_en = 0
@@ -214,9 +222,11 @@ class IngressBench:
                 self.record_cell()
             ev = int(dut.ig_ev.value)
             for port in range(self.num_ports):
-                for k in range(5):
-                    if (ev >> (port * 5 + k)) & 1:
+                for k in range(min(EV_COUNT, self.ev_width)):
+                    if (ev >> (port * self.ev_width + k)) & 1:
                         self.events[port][k] += 1
+                        if k == EV_OVERFLOW and self.first_overflow is None:
+                            self.first_overflow = self.cycle
             accepted = tvalid & tready
             enabled = int(dut.cs_port_en.value)
             await FallingEdge(dut.clk)
@@ -274,7 +284,7 @@ class IngressBench:
 
     def take_events(self, port):
         events = self.events[port]
-        self.events[port] = [0] * 5
+        self.events[port] = [0] * EV_COUNT
         return events
 
 
