@@ -5,6 +5,11 @@ from . import regs
 
 NUM_CELLS = 16384
 CAP_MARGIN = 256
+# A frame is decided once its second cell is in, so its first two cells count as held in its own check. Later
+# cells written before the check depend on the buffer's write FIFO and the header queue, and are not modelled.
+DECISION_WRITTEN = 2
+# decisions of several ports may be asked out of cycle order, so a failed frame is kept a while longer
+HELD_KEEP = 4096
 CELL_BYTES = 64
 QP_ENTRIES = 4096
 LFSR_SEED = 0xACE1
@@ -100,6 +105,14 @@ class Outcome:
     @property
     def forwarded(self):
         return self.admitted and self.reason == OK
+
+
+@dataclass
+class HeldFrame:
+    decided: int
+    verdict: int
+    charge: int
+    written: int
 
 
 @dataclass
@@ -282,6 +295,7 @@ class KpModel:
         self.charged_total = 0
         self.buffered = 0
         self.cnp_requests = []
+        self.held_frames = []
 
     def _shadowed_addrs(self):
         addrs = [regs.SHARED_POOL, regs.QP_ECN_MIN, regs.QP_ECN_MAX, regs.QP_ECN_SLOPE]
@@ -382,9 +396,13 @@ class KpModel:
         return None
 
     # receive path
-    def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False, aborted=False):
+    def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False, aborted=False, cycle=None,
+                verdict_cycle=None):
         """One frame with its FCS. in_progress marks a frame whose start the block did not see, aborted one
-        that the port's disable ends after its headers, so that it is admitted and then rolled back."""
+        that the port's disable ends after its headers, so that it is admitted and then rolled back.
+
+        cycle is the cycle of the frame's admission decision and verdict_cycle that of its verdict. With them
+        the cap counts held cells by the cycle; without them no cell is held."""
         state = self.ports[port]
         stats = self.port_stats[port]
         if in_progress:
@@ -421,7 +439,7 @@ class KpModel:
         else:
             aprio = (cfg >> 1) & 7
 
-        outcome = self._admit(port, hdr, aprio, cells, now_us)
+        outcome = self._admit(port, hdr, aprio, cells, now_us, cycle)
         outcome.cells_used = cells_used
         if outcome.meta is not None:
             outcome.meta.length = len(body)
@@ -436,6 +454,8 @@ class KpModel:
             if reason in (LENGTH, IPCSUM, ICRC):
                 stats[VERDICT_COUNTERS[reason]] += 1
             self._rollback(port, aprio, hdr, outcome.meta, cells)
+            if cycle is not None and verdict_cycle is not None:
+                self.held_frames.append(HeldFrame(cycle, verdict_cycle, cells, cells_used))
             outcome.reason = reason
             return outcome
 
@@ -466,7 +486,26 @@ class KpModel:
                 return ICRC
         return OK
 
-    def _admit(self, port, hdr, aprio, cells, now_us):
+    def held(self, cycle):
+        """Cells the cap counts beyond the model's charged_total in a decision at cycle.
+
+        A failed frame keeps its charge in the block until the third cycle after its verdict, which the model
+        has already taken back, and holds its written cells from the first cycle after the verdict until the
+        free lists have them back, one per cycle."""
+        total = 0
+        kept = []
+        for frame in self.held_frames:
+            returned = cycle - frame.verdict - 1
+            if frame.decided <= cycle <= frame.verdict + 2:
+                total += frame.charge
+            if returned >= 0:
+                total += max(frame.written - returned, 0)
+            if cycle < frame.verdict + frame.written + HELD_KEEP:
+                kept.append(frame)
+        self.held_frames = kept
+        return total
+
+    def _admit(self, port, hdr, aprio, cells, now_us, cycle=None):
         stats = self.port_stats[port]
         qid = 8 * port + aprio
         queue = self.queues[qid]
@@ -478,7 +517,8 @@ class KpModel:
             return Outcome(False, UNKNOWN_QP)
         if queue.drop_mode:
             return self._queue_drop(qid, "DROPMODE")
-        if self.charged_total + cells > NUM_CELLS - CAP_MARGIN:
+        held = 0 if cycle is None else self.held(cycle) + min(DECISION_WRITTEN, cells)
+        if self.charged_total + held + cells > NUM_CELLS - CAP_MARGIN:
             if lossless:
                 self.int_status |= 1 << regs.INT_LOSSLESS_DROP
             return self._queue_drop(qid, "CAP")
