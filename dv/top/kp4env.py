@@ -1,89 +1,12 @@
-from collections import deque
-
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from kpenv import CheckError, packets, regs
-from kpmac import DrivenEnv, MacDriver, wire_record
+from kpenv import CheckError, DrivenEnv, packets, regs
+from kpmac import wire_record
 from kpmodel import Meta
 
 # bytes on the wire in one 3 ns cycle: 25 Gb/s for KP4, 100 Gb/s for KP1
 WIRE_BYTES = {4: 9.375, 1: 37.5}
 MAC_WIDTH = {4: 128, 1: 512}
-
-
-class PortQueue:
-    """Frames of one port in order; a frame may wait for a start cycle."""
-
-    def __init__(self):
-        self.frames = deque()
-
-    def pending(self):
-        return bool(self.frames)
-
-    def __call__(self, port, cycle):
-        if not self.frames:
-            return None
-        start = getattr(self.frames[0], "not_before", None)
-        if start is not None and cycle < start:
-            return None
-        return self.frames.popleft()
-
-
-class HoldingDriver(MacDriver):
-    """Paced driver whose MAC keeps a frame in progress across a reset, as a real link does."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.hold_in_reset = False
-        self.cut = []
-
-    async def run(self):
-        env = self.env
-        dut = self.dut
-        self._drive()
-        while True:
-            await RisingEdge(dut.clk)
-            if env.in_reset:
-                for port in self.ports:
-                    if port.frame is None:
-                        continue
-                    if not self.hold_in_reset or port.beat == 0:
-                        port.frame.cut = True
-                        port.frame = None
-                    elif not getattr(port.frame, "cut", False):
-                        port.frame.cut = True
-                        self.cut.append(port.frame)
-                self._drive()
-                continue
-            ready = int(dut.mac_rx_tready.value)
-            valid = int(dut.mac_rx_tvalid.value)
-            for port in self.ports:
-                bit = 1 << port.index
-                record = port.frame
-                if record is not None and valid & bit and ready & bit:
-                    if port.beat == 0:
-                        record.start_cycle = env.cycle
-                        env._model_receive(record)
-                    record.beat_cycles.append(env.cycle)
-                    for listener in self.beat_listeners:
-                        listener(port.index, record, port.beat)
-                    port.beat += 1
-                    if port.beat * self.beat_bytes >= len(record.wire):
-                        record.end_cycle = env.cycle
-                        port.frame = None
-                if port.frame is None and port.source is not None and env.cycle >= port.next_start:
-                    record = port.source(port.index, env.cycle)
-                    if record is not None:
-                        record.beat_cycles = []
-                        port.frame = record
-                        port.beat = 0
-                        port.sent.append(record)
-                        wire_cycles = -(-int((len(record.wire) + 20) * 1000) // int(port.wire_rate * 1000))
-                        port.next_start = env.cycle + max(wire_cycles, self.beats(record)) + self.gap[port.index]()
-                if env.port_up and env.enabled_ports & bit and not ready & bit:
-                    env.error(f"mac_rx_tready of port {port.index} low at cycle {env.cycle} while the block runs")
-                    env.port_up = False
-            self._drive()
 
 
 class PortsEnv(DrivenEnv):
@@ -93,16 +16,12 @@ class PortsEnv(DrivenEnv):
         num_ports = len(dut.mac_rx_tvalid)
         super().__init__(dut, seed=seed, num_ports=num_ports, mac_w=MAC_WIDTH[num_ports],
                          wire_bytes_per_cycle=WIRE_BYTES[num_ports])
-        self.driver = HoldingDriver(self, num_ports, MAC_WIDTH[num_ports], WIRE_BYTES[num_ports])
-        self.queues = [PortQueue() for _ in range(num_ports)]
-        for port in range(num_ports):
-            self.driver.set_source(port, self.queues[port])
+        self.queues = self.mac_queues
         self.lossless = False
         self.pfc_gnt_owned = False
         dut.pfc_tready.value = (1 << num_ports) - 1
         self.port_pfc = [[] for _ in range(num_ports)]
         self.loose = {}
-        self.started = False
 
     # pfc, answered only in tests that make a priority lossless
     async def _pfc_mac(self):
@@ -202,9 +121,6 @@ class PortsEnv(DrivenEnv):
         await self.write(regs.COMMIT, 1)
         for qpn in qpns:
             await self.qp_install(qpn)
-        if not self.started:
-            self.start_driver()
-            self.started = True
         await self.enable_ports(ports)
 
     async def check_counters(self):
@@ -329,5 +245,5 @@ def random_frame(rng, qpns, index):
     return packets.raw_l2(length, seed=index)
 
 
-__all__ = ["PortsEnv", "PortQueue", "check_interrupt", "flip", "find_cells", "pointer_rows", "data_rows",
+__all__ = ["PortsEnv", "check_interrupt", "flip", "find_cells", "pointer_rows", "data_rows",
            "random_frame"]

@@ -8,11 +8,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
-from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
-                           AxiStreamSource)
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
+from kpmac import FrameQueue, MacDriver, WireFrame, wire_record  # noqa: E402
 from kpmodel import KpModel, Meta, QpEntry, packets, qp_data, regs  # noqa: E402
 
 CLK_NS = 3
@@ -23,15 +23,6 @@ RESP_SLVERR = 2
 
 class CheckError(AssertionError):
     pass
-
-
-class WireFrame:
-    def __init__(self, wire, fcs_error, port, label):
-        self.wire = wire
-        self.fcs_error = fcs_error
-        self.port = port
-        self.label = label
-        self.outcome = None
 
 
 def random_pause(rng, busy):
@@ -50,7 +41,7 @@ def burst_pause(rng, run, stall):
 
 
 class KpEnv:
-    def __init__(self, dut, seed=1, num_ports=1):
+    def __init__(self, dut, seed=1, num_ports=1, mac_w=None, wire_rate=None, hold_in_reset=True):
         self.dut = dut
         self.rng = random.Random(seed)
         self.log = dut._log
@@ -69,12 +60,14 @@ class KpEnv:
         dut.clk.value = Immediate(0)
         self.clock_started = False
 
-        # the mac keeps its frame across a reset, as a real link does
-        # the streams of several ports share one bus, which a subclass drives itself
-        self.mac = None
-        if num_ports == 1:
-            self.mac = AxiStreamSource(AxiStreamBus.from_prefix(dut, "mac_rx"), dut.clk)
-            self.mac.log.setLevel("WARNING")
+        # by default the mac keeps its frame across a reset, as a real link does
+        mac_w = mac_w or len(dut.mac_rx_tdata) // num_ports
+        self.driver = MacDriver(self, num_ports, mac_w, wire_rate, hold_in_reset)
+        self.mac_queues = [FrameQueue(self.driver, port) for port in range(num_ports)]
+        for port in range(num_ports):
+            self.driver.set_source(port, self.mac_queues[port])
+        self.mac = self.mac_queues[0]
+        self.enabled_ports = 0
         self.host = AxiStreamSink(AxiStreamBus.from_prefix(dut, "host"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.host.log.setLevel("WARNING")
@@ -112,9 +105,9 @@ class KpEnv:
         self.in_reset = True
         self.port_up = False
         self.reset_cycle = 0
-        self.mac_frames = deque()
-        self.mac_record = None
         self.next_label = None
+        self.decision_delay = 4
+        self.verdict_delay = 4
         cocotb.start_soon(self._cycle_counter())
         cocotb.start_soon(self._host_monitor())
         cocotb.start_soon(self._credit_driver())
@@ -122,6 +115,7 @@ class KpEnv:
         cocotb.start_soon(self._pfc_mac())
         cocotb.start_soon(self._pfc_monitor())
         cocotb.start_soon(self._protocol_monitor())
+        cocotb.start_soon(self._mac_driver())
 
     def error(self, text):
         self.log.error(text)
@@ -132,6 +126,10 @@ class KpEnv:
             raise CheckError(f"{len(self.errors)} check failures, first: {self.errors[0]}")
 
     # background tasks
+    async def _mac_driver(self):
+        # a subclass may set up its own driver in its constructor, which has run by now
+        await self.driver.run()
+
     async def _cycle_counter(self):
         while True:
             await RisingEdge(self.dut.clk)
@@ -275,21 +273,6 @@ class KpEnv:
                         int(dut.host_tuser.value))
             else:
                 held = None
-            if int(dut.mac_rx_tvalid.value) and int(dut.mac_rx_tready.value):
-                if self.mac_record is None:
-                    if self.mac_frames:
-                        self.mac_record = self.mac_frames.popleft()
-                        self._model_receive(self.mac_record)
-                    else:
-                        self.error(f"a MAC beat at cycle {self.cycle} that the testbench did not send")
-                        self.mac_record = WireFrame(b"", False, 0, None)
-                if int(dut.mac_rx_tlast.value):
-                    if self.mac_record.label is not None:
-                        self.log.info("mac frame %s ends at cycle %d", self.mac_record.label, self.cycle)
-                    self.mac_record = None
-            if self.port_up and not int(dut.mac_rx_tready.value):
-                self.error(f"mac_rx_tready low at cycle {self.cycle} while the block runs")
-                self.port_up = False
 
     # registers
     async def write(self, addr, value, model=True):
@@ -390,6 +373,7 @@ class KpEnv:
     async def enable(self, ports=1):
         ctrl = self.model.regs[regs.CTRL]
         await self.write(regs.CTRL, (ctrl & ~0xF) | ports)
+        self.enabled_ports = ports
         self.port_up = True
 
     async def bring_up(self, qpns=(), idle_frame=True, **config):
@@ -417,18 +401,30 @@ class KpEnv:
         """The model sees the frame when its first beat is accepted; outcome is set then."""
         if label is None:
             label, self.next_label = self.next_label, None
-        record = WireFrame(wire, fcs_error, port, label)
-        self.mac_frames.append(record)
-        await self.mac.send(AxiStreamFrame(wire, tuser=int(fcs_error)))
+        record = wire_record(wire, port, fcs_error, label)
+        self.mac_queues[port].append(record)
         return record
 
     def _model_receive(self, record):
         now_us = (self.cycle - self.reset_cycle) // 333
-        outcome = self.model.receive(record.port, record.wire, record.fcs_error, now_us=now_us)
+        decided, verdict = self.decision_cycles(record)
+        outcome = self.model.receive(record.port, record.wire, record.fcs_error, now_us=now_us,
+                                     aborted=record.aborted, cycle=decided, verdict_cycle=verdict)
         if outcome.forwarded:
             key = (outcome.meta.port, outcome.meta.qprio)
             self.expected.setdefault(key, deque()).append(outcome)
         record.outcome = outcome
+
+    def decision_cycles(self, record, start=None):
+        """Cycles of a frame's admission decision and verdict, from its first beat and a beat every cycle.
+
+        The specification gives no latency from the MAC to either, so these are estimates, and a test that
+        depends on held cells keeps its decisions well clear of them."""
+        start = self.cycle if start is None else start
+        beats = self.driver.beats(record)
+        cell_beats = -(-64 // self.driver.beat_bytes)
+        second_cell = min(2 * cell_beats, beats)
+        return start + second_cell - 1 + self.decision_delay, start + beats - 1 + self.verdict_delay
 
     def pending(self):
         return sum(len(queue) for queue in self.expected.values())
@@ -507,9 +503,52 @@ class KpEnv:
         return self.received / cycles, self.host_bytes * 8 / (cycles * CLK_NS)
 
 
+class DrivenEnv(KpEnv):
+    """Environment of several ports whose sources are set on the MAC driver by the test or a subclass.
+
+    The MAC drops a frame in progress at a reset unless the driver is told to hold it.
+    """
+
+    def __init__(self, dut, seed, num_ports, mac_w, wire_bytes_per_cycle):
+        super().__init__(dut, seed=seed, num_ports=num_ports, mac_w=mac_w, wire_rate=wire_bytes_per_cycle,
+                         hold_in_reset=False)
+        self.mac = None
+
+    def start_driver(self):
+        # the driver runs from construction on and asks its sources only once they hold frames
+        return
+
+    async def _pfc_mac(self):
+        """Lossy ports never ask for a PFC frame."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not self.in_reset and int(dut.pfc_req.value):
+                self.error(f"pfc_req 0x{int(dut.pfc_req.value):x} at cycle {self.cycle} with no lossless priority")
+                while int(dut.pfc_req.value):
+                    await RisingEdge(dut.clk)
+
+    async def _pfc_monitor(self):
+        return
+
+    async def enable_ports(self, mask):
+        await self.enable(mask)
+        self.port_up = mask != 0
+
+    async def drain_driven(self, quiet_cycles=20000):
+        while self.driver.busy() or any(self._source_pending(port) for port in range(self.num_ports)):
+            await RisingEdge(self.dut.clk)
+        await self.drain(quiet_cycles)
+
+    def _source_pending(self, port):
+        source = self.driver.ports[port].source
+        return bool(getattr(source, "pending", lambda: False)())
+
+
 async def watchdog(coro, max_cycles):
     """Fails the test when coro runs longer than max_cycles clock cycles."""
     return await with_timeout(coro, max_cycles * CLK_NS, "ns")
 
 
-__all__ = ["KpEnv", "CheckError", "watchdog", "random_pause", "burst_pause", "packets", "regs", "qp_data"]
+__all__ = ["KpEnv", "DrivenEnv", "WireFrame", "wire_record", "CheckError", "watchdog", "random_pause", "burst_pause",
+           "packets", "regs", "qp_data"]

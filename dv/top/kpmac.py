@@ -1,40 +1,139 @@
+import math
+from collections import deque
+from fractions import Fraction
+
 from cocotb.triggers import RisingEdge
 
-from kpenv import KpEnv, WireFrame
-
+# preamble, start delimiter and the minimum gap, in bytes
 WIRE_OVERHEAD = 20
 
 
+class WireFrame:
+    def __init__(self, wire, fcs_error, port, label):
+        self.wire = wire
+        self.fcs_error = fcs_error
+        self.port = port
+        self.label = label
+        self.outcome = None
+        self.aborted = False
+        self.cut = False
+        self.beat_cycles = []
+        self.start_cycle = None
+        self.end_cycle = None
+
+
+def wire_record(frame_wire, port, fcs_error=False, label=None, aborted=False):
+    record = WireFrame(frame_wire, fcs_error, port, label)
+    record.aborted = aborted
+    return record
+
+
+class FrameQueue:
+    """Frames of one port in order; a frame may name the first cycle it can start in (not_before)."""
+
+    def __init__(self, driver=None, port=0):
+        self.driver = driver
+        self.port = port
+        self.frames = deque()
+
+    def pending(self):
+        return bool(self.frames)
+
+    def __call__(self, port, cycle):
+        if not self.frames:
+            return None
+        start = getattr(self.frames[0], "not_before", None)
+        if start is not None and cycle < start:
+            return None
+        return self.frames.popleft()
+
+    def append(self, record):
+        self.frames.append(record)
+
+    # the calls of a stream source, for tests of one port
+    def count(self):
+        return len(self.frames)
+
+    @property
+    def active(self):
+        return self.driver.ports[self.port].frame is not None
+
+    def idle(self):
+        return not self.frames and not self.active
+
+    async def wait(self):
+        while not self.idle():
+            await RisingEdge(self.driver.dut.clk)
+
+    def set_pause_generator(self, generator=None):
+        self.driver.ports[self.port].pause = generator
+
+    def clear_pause_generator(self):
+        self.driver.ports[self.port].pause = None
+
+
 class PortStream:
-    def __init__(self, index, wire_bytes_per_cycle):
+    def __init__(self, index):
         self.index = index
-        self.wire_rate = wire_bytes_per_cycle
+        self.source = None
         self.frame = None
         self.beat = 0
-        self.next_start = 0
-        self.source = None
+        self.valid = False
         self.sent = []
+        self.pause = None
+        self.stall_at = None
+        self.wire_free = None
+        self.wire_start = None
+        self.starved = True
 
 
 class MacDriver:
-    """MAC receive side of every port, paced at the port's line rate.
+    """MAC receive side of every port of either build.
 
-    Each port asks its source for the next frame when the wire is free, so a
-    source can hold back a priority in the cycle the frame would start.
+    With a wire rate, every port starts its frames at that rate on average: a frame that starts on time keeps
+    the fractional wire time left by the one before it, so rounding to whole cycles never lowers the offered
+    rate. Without one, frames follow each other with a beat every cycle. Per port, a pause generator drops
+    tvalid inside or between frames, a gap adds idle cycles after a frame, and a stall holds tvalid low from a
+    given beat of the current frame on.
+
+    In reset a frame in progress is either dropped or, with hold_in_reset, kept and finished after the reset,
+    as a real link does.
     """
 
-    def __init__(self, env, num_ports, mac_w, wire_bytes_per_cycle):
+    def __init__(self, env, num_ports, mac_w, wire_rate=None, hold_in_reset=False):
         self.env = env
         self.dut = env.dut
         self.num_ports = num_ports
-        self.beat_bytes = mac_w // 8
         self.mac_w = mac_w
-        self.ports = [PortStream(port, wire_bytes_per_cycle) for port in range(num_ports)]
-        self.gap = [lambda: 0 for _ in range(num_ports)]
+        self.beat_bytes = mac_w // 8
+        self.wire_rate = None if wire_rate is None else Fraction(wire_rate)
+        self.port_rates = {}
+        self.hold_in_reset = hold_in_reset
+        self.ports = [PortStream(port) for port in range(num_ports)]
+        self.gap = [None] * num_ports
         self.beat_listeners = []
+        self.cut = []
+        self.driven = None
+        self.signals = (self.dut.mac_rx_tdata, self.dut.mac_rx_tkeep, self.dut.mac_rx_tvalid,
+                        self.dut.mac_rx_tlast, self.dut.mac_rx_tuser)
+
+    @property
+    def wire_free(self):
+        return [port.wire_free for port in self.ports]
+
+    @property
+    def wire_start(self):
+        return [port.wire_start for port in self.ports]
 
     def set_source(self, port, source):
         self.ports[port].source = source
+
+    def set_rate(self, port, wire_rate):
+        """Wire rate of one port in bytes a cycle, or None for a beat every cycle."""
+        self.port_rates[port] = None if wire_rate is None else Fraction(wire_rate)
+
+    def rate(self, port):
+        return self.port_rates.get(port, self.wire_rate)
 
     def busy(self):
         return any(port.frame is not None for port in self.ports)
@@ -42,29 +141,113 @@ class MacDriver:
     def beats(self, record):
         return -(-len(record.wire) // self.beat_bytes)
 
+    # holding a port inside its frame
+    def stall(self, port, beat):
+        """Holds tvalid of the port low once the current or next frame has had beat beats taken."""
+        self.ports[port].stall_at = beat
+
+    def release(self, port):
+        self.ports[port].stall_at = None
+
+    async def wait_stalled(self, port):
+        """Waits until the port is inside a frame with tvalid low because of its stall, and returns the frame."""
+        stream = self.ports[port]
+        while not (stream.frame is not None and not stream.valid and stream.stall_at is not None and
+                   stream.beat >= stream.stall_at):
+            await RisingEdge(self.dut.clk)
+        return stream.frame
+
+    # bus
     def _drive(self):
-        dut = self.dut
         data = keep = valid = last = user = 0
         full_keep = (1 << self.beat_bytes) - 1
         for port in self.ports:
-            record = port.frame
-            if record is None:
+            if not port.valid:
                 continue
+            record = port.frame
             start = port.beat * self.beat_bytes
             chunk = record.wire[start:start + self.beat_bytes]
-            is_last = start + self.beat_bytes >= len(record.wire)
             data |= int.from_bytes(chunk, "little") << (port.index * self.mac_w)
             keep |= (full_keep >> (self.beat_bytes - len(chunk))) << (port.index * self.beat_bytes)
             valid |= 1 << port.index
-            if is_last:
+            if start + self.beat_bytes >= len(record.wire):
                 last |= 1 << port.index
                 if record.fcs_error:
                     user |= 1 << port.index
-        dut.mac_rx_tdata.value = data
-        dut.mac_rx_tkeep.value = keep
-        dut.mac_rx_tvalid.value = valid
-        dut.mac_rx_tlast.value = last
-        dut.mac_rx_tuser.value = user
+        values = (data, keep, valid, last, user)
+        if values == self.driven:
+            return
+        for index, signal in enumerate(self.signals):
+            if self.driven is None or values[index] != self.driven[index]:
+                signal.value = values[index]
+        self.driven = values
+
+    def _paused(self, port):
+        if port.pause is None:
+            return False
+        return bool(next(port.pause, False))
+
+    def _start(self, port):
+        free = port.wire_free
+        cycle = self.env.cycle
+        if free is not None and cycle < math.ceil(free):
+            return
+        record = port.source(port.index, cycle)
+        if record is None:
+            port.starved = True
+            return
+        on_time = free is not None and not port.starved and cycle == math.ceil(free)
+        start = free if on_time else Fraction(cycle)
+        port.starved = False
+        if port.wire_start is None:
+            port.wire_start = start
+        record.beat_cycles = []
+        port.frame = record
+        port.beat = 0
+        port.sent.append(record)
+        gap = self.gap[port.index]
+        extra = gap() if gap is not None else 0
+        rate = self.rate(port.index)
+        if rate is not None:
+            port.wire_free = start + (len(record.wire) + WIRE_OVERHEAD) / rate + extra
+        elif extra:
+            port.wire_free = start + self.beats(record) + extra
+        else:
+            port.wire_free = None
+
+    def _take(self, port):
+        env = self.env
+        record = port.frame
+        if port.beat == 0:
+            record.start_cycle = env.cycle
+            env._model_receive(record)
+        record.beat_cycles.append(env.cycle)
+        for listener in self.beat_listeners:
+            listener(port.index, record, port.beat)
+        port.beat += 1
+        if port.beat * self.beat_bytes >= len(record.wire):
+            record.end_cycle = env.cycle
+            if record.label is not None:
+                env.log.info("mac frame %s ends at cycle %d", record.label, env.cycle)
+            port.frame = None
+
+    def _reset_cycle(self):
+        for port in self.ports:
+            paused = self._paused(port)
+            record = port.frame
+            if record is None:
+                continue
+            if not self.hold_in_reset or port.beat == 0:
+                record.cut = True
+                port.frame = None
+                port.valid = False
+                continue
+            if not record.cut:
+                record.cut = True
+                self.cut.append(record)
+            # tready is low in reset, so a beat on offer stays on offer
+            if not port.valid:
+                port.valid = not paused and not (port.stall_at is not None and port.beat >= port.stall_at)
 
     async def run(self):
         env = self.env
@@ -73,118 +256,25 @@ class MacDriver:
         while True:
             await RisingEdge(dut.clk)
             if env.in_reset:
-                for port in self.ports:
-                    port.frame = None
+                self._reset_cycle()
                 self._drive()
                 continue
             ready = int(dut.mac_rx_tready.value)
-            valid = int(dut.mac_rx_tvalid.value)
             for port in self.ports:
                 bit = 1 << port.index
-                record = port.frame
-                if record is not None and valid & bit and ready & bit:
-                    if port.beat == 0:
-                        record.start_cycle = env.cycle
-                        env._model_receive(record)
-                    record.beat_cycles.append(env.cycle)
-                    for listener in self.beat_listeners:
-                        listener(port.index, record, port.beat)
-                    port.beat += 1
-                    if port.beat * self.beat_bytes >= len(record.wire):
-                        record.end_cycle = env.cycle
-                        port.frame = None
-                if port.frame is None and port.source is not None and env.cycle >= port.next_start:
-                    record = port.source(port.index, env.cycle)
-                    if record is not None:
-                        record.beat_cycles = []
-                        port.frame = record
-                        port.beat = 0
-                        port.sent.append(record)
-                        wire_cycles = -(-int((len(record.wire) + WIRE_OVERHEAD) * 1000) //
-                                        int(port.wire_rate * 1000))
-                        port.next_start = env.cycle + max(wire_cycles, self.beats(record)) + self.gap[port.index]()
+                held = port.valid and not ready & bit
+                if port.valid and ready & bit:
+                    self._take(port)
+                if port.frame is None and port.source is not None:
+                    self._start(port)
+                paused = self._paused(port)
+                if port.frame is None:
+                    port.valid = False
+                elif not held:
+                    stalled = port.stall_at is not None and port.beat >= port.stall_at
+                    port.valid = not paused and not stalled
                 if env.port_up and env.enabled_ports & bit and not ready & bit:
                     env.error(f"mac_rx_tready of port {port.index} low at cycle {env.cycle} while the block runs")
                     env.port_up = False
             self._drive()
 
-
-def wire_record(frame_wire, port, fcs_error=False, label=None, aborted=False):
-    record = WireFrame(frame_wire, fcs_error, port, label)
-    record.aborted = aborted
-    record.beat_cycles = []
-    record.start_cycle = None
-    record.end_cycle = None
-    return record
-
-
-class DrivenEnv(KpEnv):
-    """Environment whose MAC side is the paced driver above instead of one stream source."""
-
-    def __init__(self, dut, seed, num_ports, mac_w, wire_bytes_per_cycle):
-        super().__init__(dut, seed=seed, num_ports=num_ports)
-        self.enabled_ports = 0
-        self.driver = MacDriver(self, num_ports, mac_w, wire_bytes_per_cycle)
-
-    def start_driver(self):
-        # the stream source of the base class stays idle, the driver owns the bus from here
-        import cocotb
-        cocotb.start_soon(self.driver.run())
-
-    def _model_receive(self, record):
-        now_us = (self.cycle - self.reset_cycle) // 333
-        outcome = self.model.receive(record.port, record.wire, record.fcs_error, now_us=now_us,
-                                     aborted=getattr(record, "aborted", False))
-        if outcome.forwarded:
-            key = (outcome.meta.port, outcome.meta.qprio)
-            self.expected.setdefault(key, __import__("collections").deque()).append(outcome)
-        record.outcome = outcome
-
-    async def _protocol_monitor(self):
-        dut = self.dut
-        held = None
-        while True:
-            await RisingEdge(dut.clk)
-            if self.in_reset:
-                held = None
-                continue
-            valid = dut.host_tvalid.value
-            ready = dut.host_tready.value
-            if held is not None:
-                now = (int(dut.host_tdata.value), int(dut.host_tkeep.value), int(dut.host_tlast.value),
-                       int(dut.host_tuser.value))
-                if now != held:
-                    self.error(f"host outputs changed while stalled at cycle {self.cycle}")
-            if valid and not ready:
-                held = (int(dut.host_tdata.value), int(dut.host_tkeep.value), int(dut.host_tlast.value),
-                        int(dut.host_tuser.value))
-            else:
-                held = None
-
-    async def _pfc_mac(self):
-        """Lossy ports never ask for a PFC frame."""
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            if not self.in_reset and int(dut.pfc_req.value):
-                self.error(f"pfc_req 0x{int(dut.pfc_req.value):x} at cycle {self.cycle} with no lossless priority")
-                while int(dut.pfc_req.value):
-                    await RisingEdge(dut.clk)
-
-    async def _pfc_monitor(self):
-        return
-
-    async def enable_ports(self, mask):
-        ctrl = self.model.regs[0x004]
-        await self.write(0x004, (ctrl & ~0xF) | mask)
-        self.enabled_ports = mask
-        self.port_up = mask != 0
-
-    async def drain_driven(self, quiet_cycles=20000):
-        while self.driver.busy() or any(self._source_pending(port) for port in range(self.num_ports)):
-            await RisingEdge(self.dut.clk)
-        await self.drain(quiet_cycles)
-
-    def _source_pending(self, port):
-        source = self.driver.ports[port].source
-        return bool(getattr(source, "pending", lambda: False)())

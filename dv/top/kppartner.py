@@ -5,8 +5,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from scapy.contrib.mac_control import MACControlClassBasedFlowControl
 from scapy.layers.l2 import Ether
 
-from kpenv import packets, regs
-from kpmac import DrivenEnv, MacDriver, wire_record
+from kpenv import DrivenEnv, packets, regs
+from kpmac import wire_record
 from kpmodel.lossless import (HOST_STAGE_CELLS, PFC_WIRE_BYTES, QUANTUM_BITS, StagedModel, delay_bytes,
                               headroom_allowance, largest_response)
 
@@ -41,39 +41,6 @@ def parse_pfc(data):
 
 def mac_string(value):
     return ":".join(f"{(value >> (8 * (5 - i))) & 0xFF:02x}" for i in range(6))
-
-
-class QuietDriver(MacDriver):
-    """The paced MAC driver, writing the bus only when a value changes."""
-
-    def __init__(self, *args):
-        super().__init__(*args)
-        self.last = None
-
-    def _drive(self):
-        values = [0, 0, 0, 0, 0]
-        full_keep = (1 << self.beat_bytes) - 1
-        for port in self.ports:
-            record = port.frame
-            if record is None:
-                continue
-            start = port.beat * self.beat_bytes
-            chunk = record.wire[start:start + self.beat_bytes]
-            values[0] |= int.from_bytes(chunk, "little") << (port.index * self.mac_w)
-            values[1] |= (full_keep >> (self.beat_bytes - len(chunk))) << (port.index * self.beat_bytes)
-            values[2] |= 1 << port.index
-            if start + self.beat_bytes >= len(record.wire):
-                values[3] |= 1 << port.index
-                if record.fcs_error:
-                    values[4] |= 1 << port.index
-        if values == self.last:
-            return
-        dut = self.dut
-        signals = (dut.mac_rx_tdata, dut.mac_rx_tkeep, dut.mac_rx_tvalid, dut.mac_rx_tlast, dut.mac_rx_tuser)
-        for index, signal in enumerate(signals):
-            if self.last is None or values[index] != self.last[index]:
-                signal.value = values[index]
-        self.last = values
 
 
 class Partner:
@@ -173,7 +140,6 @@ class PartnerEnv(DrivenEnv):
         super().__init__(dut, seed=seed, num_ports=num_ports, mac_w=build["mac_w"],
                          wire_bytes_per_cycle=build["wire_rate"])
         dut.pfc_tready.value = (1 << num_ports) - 1
-        self.driver = QuietDriver(self, num_ports, build["mac_w"], build["wire_rate"])
         self.model = StagedModel(num_ports)
         self.model.transition_listener = self._transition
         self.lossless = tuple(lossless)
@@ -184,7 +150,6 @@ class PartnerEnv(DrivenEnv):
                          for port in range(num_ports)]
         for port, partner in enumerate(self.partners):
             self.driver.set_source(port, partner.source)
-            self.driver.gap[port] = self._pacing(port)
         self.driver.beat_listeners.append(self._beat)
         # the local MAC may be sending a maximum frame when the request comes, which the headroom rule covers
         self.grant_delay_max = int(MAX_FRAME_WIRE / self.wire_rate)
@@ -210,27 +175,6 @@ class PartnerEnv(DrivenEnv):
         self.watchdog_cycles = 0
         self.cycles_per_us = 333
         self.storms = []
-
-    def _pacing(self, port):
-        """Gap after each frame that takes back the driver's rounding up to whole cycles.
-
-        The driver spaces frames by their wire time rounded up, which leaves minimum frames well below line
-        rate, so the rounding is summed and a cycle is taken back whenever it reaches one.
-        """
-        stream = self.driver.ports[port]
-        owed = [0.0]
-
-        def gap():
-            record = stream.frame
-            wire = (len(record.wire) + 20) / self.wire_rate
-            used = max(-(-int((len(record.wire) + 20) * 1000) // int(self.wire_rate * 1000)),
-                       self.driver.beats(record))
-            owed[0] += used - wire
-            if owed[0] >= 1:
-                owed[0] -= 1
-                return -1
-            return 0
-        return gap
 
     def _grant_delay(self, port):
         if self.rng.random() < 0.9:
@@ -779,7 +723,6 @@ async def bring_up(env, ports, shared_pool, floor, xoff, xon, alpha, max_frame, 
     await env.qp_install(QP_PLAIN)
     await env.qp_install(QP_OVERRIDE, ovr_en=True, ovr_prio=OVERRIDE_PRIO)
     await env.qp_install(QP_FOUR)
-    env.start_driver()
     await env.enable_ports((1 << env.num_ports) - 1)
 
 

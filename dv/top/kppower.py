@@ -3,8 +3,8 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 
-from kpenv import CLK_NS, CheckError, packets, regs
-from kpmac import WIRE_OVERHEAD, DrivenEnv, wire_record
+from kpenv import CLK_NS, CheckError, DrivenEnv, packets, regs
+from kpmac import WIRE_OVERHEAD, wire_record
 
 LINE_BYTES_PER_CYCLE = {1: 37.5, 4: 9.375}
 LINE_GBPS = {1: 100.0, 4: 25.0}
@@ -312,7 +312,6 @@ class PowerEnv(DrivenEnv):
         await self.write(regs.COMMIT, 1)
         for qpn in qpns:
             await self.qp_install(qpn)
-        self.start_driver()
         await self.enable_ports((1 << self.num_ports) - 1 if ports is None else ports)
 
     async def bank_status(self):

@@ -1,12 +1,11 @@
-import math
 import random
 from fractions import Fraction
 from functools import lru_cache
 
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
-from kpenv import CLK_NS, HOST_BYTES, Meta, packets, regs, watchdog
-from kpmac import WIRE_OVERHEAD, DrivenEnv, MacDriver, wire_record
+from kpenv import CLK_NS, HOST_BYTES, DrivenEnv, Meta, packets, regs, watchdog
+from kpmac import WIRE_OVERHEAD, wire_record
 
 # bytes on the wire in one 3 ns cycle
 WIRE_100G = Fraction(75, 2)
@@ -142,73 +141,6 @@ class PortFeed:
         return record
 
 
-class PacedDriver(MacDriver):
-    """MAC driver that holds every port at its exact wire rate on average, or sends a beat every cycle.
-
-    A frame that starts on time keeps the fractional wire time left by the one before it, so the cycle
-    rounding of each start never lowers the offered rate.
-    """
-
-    def __init__(self, env, num_ports, mac_w, wire_bytes_per_cycle):
-        super().__init__(env, num_ports, mac_w, wire_bytes_per_cycle or 1)
-        self.wire_rate = None if wire_bytes_per_cycle is None else Fraction(wire_bytes_per_cycle)
-        self.wire_free = [None] * num_ports
-        self.wire_start = [None] * num_ports
-        self.starved = [True] * num_ports
-
-    def _start(self, port):
-        index = port.index
-        free = self.wire_free[index]
-        cycle = self.env.cycle
-        if free is not None and cycle < math.ceil(free):
-            return
-        record = port.source(index, cycle)
-        if record is None:
-            self.starved[index] = True
-            return
-        on_time = free is not None and not self.starved[index] and cycle == math.ceil(free)
-        start = free if on_time else Fraction(cycle)
-        self.starved[index] = False
-        if self.wire_start[index] is None:
-            self.wire_start[index] = start
-        if self.wire_rate is not None:
-            self.wire_free[index] = start + (len(record.wire) + WIRE_OVERHEAD) / self.wire_rate
-        port.frame = record
-        port.beat = 0
-        port.sent.append(record)
-
-    async def run(self):
-        env = self.env
-        dut = self.dut
-        self._drive()
-        while True:
-            await RisingEdge(dut.clk)
-            if env.in_reset:
-                for port in self.ports:
-                    port.frame = None
-                self._drive()
-                continue
-            ready = int(dut.mac_rx_tready.value)
-            valid = int(dut.mac_rx_tvalid.value)
-            for port in self.ports:
-                bit = 1 << port.index
-                record = port.frame
-                if record is not None and valid & bit and ready & bit:
-                    if port.beat == 0:
-                        record.start_cycle = env.cycle
-                        env._model_receive(record)
-                    port.beat += 1
-                    if port.beat * self.beat_bytes >= len(record.wire):
-                        record.end_cycle = env.cycle
-                        port.frame = None
-                if port.frame is None and port.source is not None:
-                    self._start(port)
-                if env.port_up and env.enabled_ports & bit and not ready & bit:
-                    env.error(f"mac_rx_tready of port {port.index} low at cycle {env.cycle} while the block runs")
-                    env.port_up = False
-            self._drive()
-
-
 class RateEnv(DrivenEnv):
     """Paced MAC on every port, a host that never stalls and a scoreboard that tells drops apart.
 
@@ -217,8 +149,7 @@ class RateEnv(DrivenEnv):
     """
 
     def __init__(self, dut, seed, num_ports, mac_w, wire_bytes_per_cycle):
-        super().__init__(dut, seed, num_ports, mac_w, wire_bytes_per_cycle or 1)
-        self.driver = PacedDriver(self, num_ports, mac_w, wire_bytes_per_cycle)
+        super().__init__(dut, seed, num_ports, mac_w, wire_bytes_per_cycle)
         self.feeds = [PortFeed() for _ in range(num_ports)]
         for port in range(num_ports):
             self.driver.set_source(port, self.feeds[port])
@@ -278,7 +209,6 @@ class RateEnv(DrivenEnv):
         await self.write(regs.COMMIT, 1)
         for qpn in QPNS:
             await self.qp_install(qpn)
-        self.start_driver()
         await self.enable_ports((1 << self.num_ports) - 1)
 
     async def settle(self, quiet_cycles=4000):

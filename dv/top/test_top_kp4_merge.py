@@ -1,11 +1,10 @@
 import random
-from collections import deque
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from kpenv import packets, random_pause, regs, watchdog
-from kpmac import DrivenEnv, wire_record
+from kpenv import DrivenEnv, packets, random_pause, regs, watchdog
+from kpmac import wire_record
 
 # 25 Gb/s is 9.375 bytes on the wire in one 3 ns cycle
 WIRE_BYTES_PER_CYCLE = 9.375
@@ -23,19 +22,6 @@ def dscp_word(port, k):
     for i in range(8):
         value |= ((k + i + 3 * port) & 7) << (3 * i)
     return value
-
-
-class PortQueue:
-    def __init__(self):
-        self.frames = deque()
-
-    def pending(self):
-        return bool(self.frames)
-
-    def __call__(self, port, cycle):
-        if not self.frames:
-            return None
-        return self.frames.popleft()
 
 
 def random_frame(rng, port, index):
@@ -71,15 +57,13 @@ async def bring_up(env):
     await env.write(regs.COMMIT, 1)
     for qpn in QPNS:
         await env.qp_install(qpn)
-    env.start_driver()
     await env.enable_ports(0xF)
 
 
 def make_env(dut, seed):
     env = DrivenEnv(dut, seed=seed, num_ports=PORTS, mac_w=128, wire_bytes_per_cycle=WIRE_BYTES_PER_CYCLE)
-    queues = [PortQueue() for _ in range(PORTS)]
+    queues = env.mac_queues
     for port in range(PORTS):
-        env.driver.set_source(port, queues[port])
         env.driver.gap[port] = (lambda r=random.Random(seed * 10 + port): r.choice([0, 0, 0, r.randint(1, 40),
                                                                                    r.randint(40, 2000)]))
     return env, queues
