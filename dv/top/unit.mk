@@ -132,3 +132,15 @@ $(foreach test,$(CG_MONITOR_TESTS),$(eval $(test).SOURCES += dv/checkers/kp_cg_m
 # cycle with ports at line rate, which takes minutes, so they run on Verilator only
 top_qchannel.SIGNOFF := yes
 top_kp4_qchannel.SIGNOFF := yes
+
+# the cap's held cells deciding a frame, on both builds, on Verilator only because the MAC driver steps
+# every cycle in Python
+TESTS += top_cap_held top_kp4_cap_held
+top_cap_held.TOP := kp_top
+top_cap_held.SOURCES := rtl/kp1.f
+top_cap_held.PARAMS := NUM_PORTS=1 MAC_W=512
+top_cap_held.MODULE := test_top_cap_held
+top_kp4_cap_held.TOP := kp_top
+top_kp4_cap_held.SOURCES := rtl/kp4.f
+top_kp4_cap_held.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_cap_held.MODULE := test_top_cap_held
