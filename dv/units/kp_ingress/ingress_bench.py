@@ -60,8 +60,10 @@ def split_cells(data, last_err, zero_tail=False):
 
 
 def aborted_cells(received, beat_bytes):
-    """Cells of a frame whose port was disabled after `received` bytes had been taken."""
-    if beat_bytes < CELL_BYTES and len(received) < CELL_BYTES:
+    """Cells of a frame whose port was disabled after `received` bytes had been taken.
+
+    A frame ended before its second cell was queued is taken back whole."""
+    if len(received) < 2 * CELL_BYTES:
         return []
     if len(received) % CELL_BYTES == 0:
         return split_cells(received, CERR_ABORT, zero_tail=True)
@@ -103,6 +105,7 @@ class Mac:
         self.driving = False
         self.beat = (0, 0, 0, 0)
         self.hold_beat = False
+        self.stalled = False
 
     def idle(self):
         return self.current is None and not self.queue and self.gap == 0 and not self.driving
@@ -122,6 +125,8 @@ class Mac:
             return
         if self.gap > 0:
             self.gap -= 1
+            return
+        if self.stalled:
             return
         if self.current is None and self.queue:
             self.current = self.queue.pop(0)
@@ -150,6 +155,7 @@ class IngressBench:
         self.cells = {p: [] for p in range(self.num_ports)}
         self.events = {p: [0] * EV_COUNT for p in range(self.num_ports)}
         self.ev_width = len(dut.ig_ev) // self.num_ports
+        self.first_overflow = None
         self.cycle = 0
         self.watchdog = watchdog
         self.port_en = 0
@@ -219,6 +225,8 @@ class IngressBench:
                 for k in range(min(EV_COUNT, self.ev_width)):
                     if (ev >> (port * self.ev_width + k)) & 1:
                         self.events[port][k] += 1
+                        if k == EV_OVERFLOW and self.first_overflow is None:
+                            self.first_overflow = self.cycle
             accepted = tvalid & tready
             enabled = int(dut.cs_port_en.value)
             await FallingEdge(dut.clk)
