@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 from kpenv import RESP_OKAY, RESP_SLVERR, KpEnv, packets, regs, watchdog
 
 QPN = 0x000E01
-UNMAPPED = [0x003C, 0x007C, 0x0080, 0x0FFC, 0x1040, 0x10FC, 0x111C, 0x1200, 0x1400, 0x1800, 0x2080, 0x2100,
+UNMAPPED = [0x003C, 0x007C, 0x0080, 0x0FFC, 0x1040, 0x10FC, 0x111C, 0x1200, 0x1400, 0x1800, 0x2088, 0x2100,
             0x2450, 0x24FC, 0x3100, 0x4000, 0x8000, 0xFFFC]
 READ_ONLY = [regs.ID, regs.STATUS, regs.TIME_US, regs.BUF_USED, regs.CHARGED]
 
@@ -110,6 +110,8 @@ async def register_map(dut):
         await env.wait_mac()
         if any(record.outcome.admitted for record in records):
             env.error("the model admits a frame into an uncommitted pool")
+        # the specification bounds no latency from a frame's last beat to its decision, so the commit waits
+        await ClockCycles(dut.clk, 64)
         await env.write(regs.COMMIT, 1)
         for psn in range(3, 8):
             await env.send(packets.roce_sized(QPN, 500, psn=psn))

@@ -82,6 +82,7 @@ PORT_STATS = (
     "CNP_DROP",
     "PFC_XOFF_FRAMES",
     "PFC_XON_FRAMES",
+    "DROP_OVERFLOW",
 )
 
 GLOBAL_STATS = (
