@@ -66,10 +66,10 @@ class FrameQueue:
             await RisingEdge(self.driver.dut.clk)
 
     def set_pause_generator(self, generator=None):
-        self.driver.ports[self.port].pause = generator
+        self.driver.set_pause(self.port, generator)
 
     def clear_pause_generator(self):
-        self.driver.ports[self.port].pause = None
+        self.driver.set_pause(self.port, None)
 
 
 class PortStream:
@@ -81,6 +81,7 @@ class PortStream:
         self.valid = False
         self.sent = []
         self.pause = None
+        self.paused = False
         self.stall_at = None
         self.wire_free = None
         self.wire_start = None
@@ -127,6 +128,16 @@ class MacDriver:
 
     def set_source(self, port, source):
         self.ports[port].source = source
+
+    def set_pause(self, port, generator):
+        """tvalid low in the cycles in which the generator yields True.
+
+        The first value is drawn at once and each later one in the cycle after the value before it is used,
+        which keeps the draws from a generator shared with other stimulus in a fixed order.
+        """
+        stream = self.ports[port]
+        stream.pause = generator
+        stream.paused = False if generator is None else bool(next(generator, False))
 
     def set_rate(self, port, wire_rate):
         """Wire rate of one port in bytes a cycle, or None for a beat every cycle."""
@@ -185,7 +196,9 @@ class MacDriver:
     def _paused(self, port):
         if port.pause is None:
             return False
-        return bool(next(port.pause, False))
+        paused = port.paused
+        port.paused = bool(next(port.pause, False))
+        return paused
 
     def _start(self, port):
         free = port.wire_free
