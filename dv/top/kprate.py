@@ -13,6 +13,10 @@ WIRE_25G = Fraction(75, 8)
 
 QPNS = (0x000C01, 0x010C02, 0x000C03, 0x020C04)
 
+# per-port counters of frames that never reach the host
+PORT_DROPS = ("DROP_RUNT", "DROP_FCS", "DROP_OVERSIZE", "DISCARD_SYNC", "DROP_IPCSUM", "DROP_ICRC", "DROP_LENGTH",
+              "DROP_UNKNOWN_QP", "DROP_OVERFLOW")
+
 # every residue modulo 64 over the whole range, then the edges
 SWEEP_LENGTHS = list(range(64, 9217, 65)) + [64, 65, 127, 128, 129, 9215, 9216]
 RUN_LENGTHS = (64, 65, 127, 128, 129)
@@ -156,6 +160,7 @@ class RateEnv(DrivenEnv):
         self.credit_gap = 0
         self.lost = []
         self.max_backlog = 0
+        self.delivered_by_port = [0] * num_ports
 
     # scoreboard
     def _host_packet(self, frame):
@@ -170,6 +175,7 @@ class RateEnv(DrivenEnv):
                           if outcome.data == data and outcome.meta == meta), None)
             for _ in range(match or 0):
                 self._lose(queue.popleft())
+            self.delivered_by_port[meta.port] += 1
         super()._host_packet(frame)
 
     def _lose(self, outcome):
@@ -297,7 +303,7 @@ class RateEnv(DrivenEnv):
         drops["ADMIT"] = sum(stats["ADMIT"] for stats in self.model.port_stats)
         return drops
 
-    async def finish_rate(self, strict):
+    async def finish_rate(self, strict, lossless_ports=()):
         """Strict: zero drops and every counter as the model has it. Otherwise every drop counted."""
         await self.settle()
         figures = self.rates()
@@ -305,7 +311,7 @@ class RateEnv(DrivenEnv):
         model = self.model_drops()
         figures["counters"] = seen
         figures["lost_by"] = self.lost_summary()
-        unmodelled = ("ADMIT", "DROP_OVERRUN", "DROP_NO_FREE_CELL") + regs.DROP_REASONS
+        unmodelled = ("ADMIT", "DROP_OVERRUN", "DROP_NO_FREE_CELL", "DROP_OVERFLOW") + regs.DROP_REASONS
         if strict:
             if self.lost:
                 self.error(f"{len(self.lost)} packets lost, block counters {seen}")
@@ -317,11 +323,9 @@ class RateEnv(DrivenEnv):
                 value = await self.read64(addr)
                 if value != self.model.counter(addr):
                     self.error(f"counter {name} at 0x{addr:04x}: read {value}, model {self.model.counter(addr)}")
-            if seen["ADMIT"] != model["ADMIT"]:
-                self.error(f"ADMIT {seen['ADMIT']}, model {model['ADMIT']} after {len(self.lost)} lost packets")
-            counted = seen["DROP_OVERRUN"] + sum(seen[reason] - model[reason] for reason in regs.DROP_REASONS)
-            if counted != len(self.lost):
-                self.error(f"{len(self.lost)} packets lost, {counted} drops counted: {seen}")
+            if any(model[reason] for reason in regs.DROP_REASONS):
+                self.error(f"the model drops frames at admission in a run meant to be lost only by overload: {model}")
+            await self.check_losses(seen, figures, lossless_ports)
             if seen["DROP_NO_FREE_CELL"]:
                 self.error(f"DROP_NO_FREE_CELL {seen['DROP_NO_FREE_CELL']}")
         await self.check_idle_state(QPNS)
@@ -335,14 +339,57 @@ class RateEnv(DrivenEnv):
                 self.error(f"{len(queue)} packets missing on queue {key}")
         return figures
 
+    async def check_losses(self, seen, figures, lossless_ports=()):
+        """Every lost packet is counted, per port, with the frames offered equal to those delivered plus the
+        drop counters.
+
+        The model forwards every frame of these runs, so a frame can only be lost to a full cell queue of its
+        port (DROP_OVERFLOW) or a full admission queue (DROP_OVERRUN, which names no port). A frame that its
+        cell queue dropped whole never reached admission, while one that was ended later was admitted first
+        and keeps its count in ADMIT.
+        """
+        lost = [0] * self.num_ports
+        for outcome in self.lost:
+            lost[outcome.meta.port] += 1
+        overflow_total = 0
+        per_port = []
+        for port in range(self.num_ports):
+            offered = sum(1 for record in self.driver.ports[port].sent if record.outcome is not None)
+            delivered = self.delivered_by_port[port]
+            counted = {name: await self.read64(regs.port_stat(port, name)) for name in PORT_DROPS}
+            for prio in range(8):
+                for reason in regs.DROP_REASONS:
+                    counted[reason] = counted.get(reason, 0) + await self.read64(
+                        regs.drop_stat(8 * port + prio, reason))
+            admitted = await self.read64(regs.port_stat(port, "ADMIT"))
+            model_admitted = self.model.port_stats[port]["ADMIT"]
+            overflow = counted["DROP_OVERFLOW"]
+            overflow_total += overflow
+            ended = admitted - model_admitted
+            per_port.append({"offered": offered, "delivered": delivered, "lost": lost[port],
+                             "DROP_OVERFLOW": overflow, "admitted then ended": ended})
+            if not 0 <= ended <= overflow:
+                self.error(f"port {port}: ADMIT {admitted}, {model_admitted} delivered by the model's count, "
+                           f"with {overflow} frames in DROP_OVERFLOW")
+            if port in lossless_ports and lost[port]:
+                self.error(f"port {port}: {lost[port]} frames lost on a port within its rate")
+            if seen["DROP_OVERRUN"] == 0 and offered != delivered + sum(counted.values()):
+                self.error(f"port {port}: {offered} frames offered, {delivered} delivered and "
+                           f"{sum(counted.values())} counted as dropped {counted}")
+        if len(self.lost) != overflow_total + seen["DROP_OVERRUN"]:
+            self.error(f"{len(self.lost)} packets lost, {overflow_total} in DROP_OVERFLOW and "
+                       f"{seen['DROP_OVERRUN']} in DROP_OVERRUN")
+        figures["ports"] = per_port
+
     def report(self, title, figures):
         self.log.info(
             "%s: %d frames offered, %d delivered, %d lost; offered %.3f Gb/s of frame bytes (%.3f Gb/s on the "
             "wire) over %.1f cycles, MAC beats over %d cycles, delivered %.3f Gb/s over %d cycles, backlog at "
-            "most %d packets; counters %s; lost %s",
+            "most %d packets; counters %s; lost %s; by port %s",
             title, figures["frames"], figures["delivered"], figures["lost"], figures["offered_gbps"],
             figures["wire_gbps"], figures["wire_cycles"], figures["mac_cycles"], figures["delivered_gbps"],
-            figures["host_cycles"], figures["max_backlog"], figures["counters"], figures["lost_by"])
+            figures["host_cycles"], figures["max_backlog"], figures["counters"], figures["lost_by"],
+            figures.get("ports"))
 
     def check_rate(self, figures):
         if figures["delivered_gbps"] < figures["offered_gbps"]:

@@ -144,3 +144,19 @@ top_kp4_cap_held.TOP := kp_top
 top_kp4_cap_held.SOURCES := rtl/kp4.f
 top_kp4_cap_held.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_cap_held.MODULE := test_top_cap_held
+
+# frame boundaries after a reset or an enable inside a frame with tvalid low, on both builds, and one KP4 port
+# at a beat every cycle against the burst tolerance; on Verilator only for the same reason
+TESTS += top_resync top_kp4_resync top_kp4_burst
+top_resync.TOP := kp_top
+top_resync.SOURCES := rtl/kp1.f
+top_resync.PARAMS := NUM_PORTS=1 MAC_W=512
+top_resync.MODULE := test_top_resync
+top_kp4_resync.TOP := kp_top
+top_kp4_resync.SOURCES := rtl/kp4.f
+top_kp4_resync.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_resync.MODULE := test_top_resync
+top_kp4_burst.TOP := kp_top
+top_kp4_burst.SOURCES := rtl/kp4.f
+top_kp4_burst.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_burst.MODULE := test_top_kp4_burst
