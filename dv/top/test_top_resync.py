@@ -7,7 +7,6 @@ from kp4env import PortsEnv, random_frame
 from kpenv import RESP_OKAY, packets, regs, watchdog
 
 QPNS = (0x000A01, 0x000A02, 0x010A03)
-ID_VALUE = 0x4B500001
 
 # the MAC may hold tvalid low for at most 15 cycles inside a frame
 MAX_GAP = 15
@@ -107,7 +106,7 @@ async def reset_in_gap(dut):
         value, resp = await read
         await enable
         env.enabled_ports = ports
-        if value != ID_VALUE or resp != RESP_OKAY:
+        if value != env.model.regs[regs.ID] or resp != RESP_OKAY:
             env.error(f"read of ID issued in the first cycle after reset: 0x{value:08x}, response {resp}")
         held = list(env.driver.cut)
         env.log.info("frames held across the reset: %s", [(record.port, record.label) for record in held])
