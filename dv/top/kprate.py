@@ -409,3 +409,35 @@ async def run_rate(dut, title, plans, num_ports, mac_w, wire_rate, seed, strict,
         env.check()
 
     await watchdog(body(), max_cycles)
+
+
+# burst tolerance runs: one KP4 port at a beat every cycle, the other three at 25 Gb/s with 65-byte frames
+SHORT = 65
+JUMBO = 9216
+BURST_SEED = 781
+
+
+def sized_frames(length, count, rng, start):
+    fitting = [kind for kind in KINDS if kind_minimum(kind) <= length]
+    return [build_frame(fitting[index % len(fitting)], length, start + index, rng) for index in range(count)]
+
+
+async def run_burst(dut, title, length, count, strict, ports=4):
+    """Port 0 sends count frames of length at a beat every cycle, while the other ports send 65-byte frames
+    at 25 Gb/s for as long, every port starting from an empty queue."""
+    env = RateEnv(dut, BURST_SEED, ports, 128, WIRE_25G)
+    env.driver.set_rate(0, None)
+    rng = random.Random(BURST_SEED)
+
+    async def body():
+        await env.bring_up_rate()
+        beats = -(-length // 16) * count
+        other = int(beats * WIRE_25G / (SHORT + WIRE_OVERHEAD)) + 8
+        env.load_wire(0, sized_frames(length, count, rng, 0))
+        for port in range(1, ports):
+            env.load_wire(port, sized_frames(SHORT, other, rng, 100000 * port))
+        figures = await env.finish_rate(strict, lossless_ports=range(1, ports))
+        env.report(title, figures)
+        env.check()
+
+    await watchdog(body(), 400000)

@@ -160,3 +160,11 @@ top_kp4_burst.TOP := kp_top
 top_kp4_burst.SOURCES := rtl/kp4.f
 top_kp4_burst.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_burst.MODULE := test_top_kp4_burst
+
+# past the tolerance the cell queue overflows on purpose, so its overflow checker is turned off
+TESTS += top_kp4_burst_over
+top_kp4_burst_over.TOP := kp_top
+top_kp4_burst_over.SOURCES := rtl/kp4.f
+top_kp4_burst_over.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_burst_over.DEFINES := KP_CHK_ALLOW_OVERLOAD
+top_kp4_burst_over.MODULE := test_top_kp4_burst_over
