@@ -102,7 +102,8 @@ or run that covers the case. A row whose test does not exist yet says so.
      - After reset and on enable a port discards up to the next ``tlast``
        unless it saw the frame start, and counts the discard.
      - Unit tests ``ingress_kp1`` (``reset_mid_frame``,
-       ``enable_mid_frame``) and top-level test ``top_reset``.
+       ``enable_mid_frame``) and top-level tests ``top_reset``, ``top_resync``
+       and ``top_kp4_resync``.
    * - 10
      - Rollback pushes into the bank being allocated from and the free list
        cannot refill in time. Cells waiting for rollback were not counted
@@ -115,7 +116,9 @@ or run that covers the case. A row whose test does not exist yet says so.
        top-level test ``top_pfc_corners``
        (``lossy_rejected_beside_headroom``), whose shared pool, floors and
        headroom add up to the cap while rejected jumbo frames arrive beside
-       lossless headroom traffic.
+       lossless headroom traffic. In top-level tests ``top_cap_held`` and
+       ``top_kp4_cap_held`` the held cells of a failed jumbo frame alone take
+       a frame over the cap.
    * - 11
      - A PFC frame waiting at a MAC that is sending a jumbo cannot be changed
        under AXI4-Stream rules, so a new XOFF waits about 984 cycles in KP4.
@@ -282,7 +285,8 @@ except where the last column says otherwise.
        frame is counted in ``DROP_OVERFLOW``. The burst tolerance is stated
        in the specification.
      - Unit tests ``ingress_kp4_overload`` and ``ingress_kp4_burst``, and
-       top-level test ``top_kp4_rate_overload``.
+       top-level tests ``top_kp4_rate_overload``, ``top_kp4_burst`` and
+       ``top_kp4_burst_over``.
    * - D-9
      - An overflow after a frame's first cell ended the frame with a
        zero-byte abort cell as its second cell. The parser forms the header
@@ -302,8 +306,11 @@ except where the last column says otherwise.
        counter.
      - high
      - Every overflowed frame is counted in ``DROP_OVERFLOW`` at the port.
-     - Unit test ``ingress_kp4_overload`` (``overflow_every_frame_counted``)
-       and unit test ``csr_pm_kp4`` (``counters_count_their_events``).
+     - Unit test ``ingress_kp4_overload`` (``overflow_every_frame_counted``),
+       unit test ``csr_pm_kp4`` (``counters_count_their_events``), and
+       top-level tests ``top_kp4_rate_overload`` and ``top_kp4_burst_over``,
+       in which every port's frames offered
+       equal those delivered plus its drop counters.
    * - D-11
      - A MAC inside a frame with ``tvalid`` low when reset ended could not be
        told from one between frames, so the tail of the frame was taken as a
@@ -314,7 +321,8 @@ except where the last column says otherwise.
        MAC must not hold ``tvalid`` low that long inside a frame.
      - Unit tests ``ingress_kp1`` and ``ingress_kp4``
        (``reset_inside_frame_tvalid_low``, ``enable_inside_frame_tvalid_low``,
-       ``frame_boundary_through_hold``).
+       ``frame_boundary_through_hold``), and top-level tests ``top_resync``
+       and ``top_kp4_resync``.
    * - D-12
      - The cells of a failed frame count as held from the cycle after its
        verdict, while its charge leaves ``charged_total`` two cycles later,
