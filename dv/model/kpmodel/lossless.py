@@ -237,8 +237,9 @@ class StagedModel(KpModel):
         self.buffered -= 1
         self.global_stats["HOST_PKTS"] += 1
 
-    def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False, aborted=False):
-        outcome = super().receive(port, frame, fcs_error, now_us, in_progress, aborted)
+    def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False, aborted=False, cycle=None,
+                verdict_cycle=None):
+        outcome = super().receive(port, frame, fcs_error, now_us, in_progress, aborted, cycle, verdict_cycle)
         if outcome.forwarded:
             surplus = outcome.meta.cells - outcome.cells_used
             if surplus > 0:
