@@ -210,7 +210,7 @@ async def wake_on_mac_valid(dut):
             record = wire_record(maker.wire(payload=1024), 0)
             port = env.driver.ports[0]
             record.beat_cycles = []
-            port.frame, port.beat = record, 0
+            port.frame, port.beat, port.valid = record, 0, True
             port.sent.append(record)
             env.driver._drive()
             await check_qactive(env, "mac_rx_tvalid")
