@@ -91,11 +91,11 @@ class StagedModel(KpModel):
         return bool((self.port_cfg(port, regs.P_CFG) >> (8 + prio)) & 1)
 
     # admission, with the charge split kept for the high bound
-    def _admit(self, port, hdr, aprio, cells, now_us):
+    def _admit(self, port, hdr, aprio, cells, now_us, cycle=None):
         qid = 8 * port + aprio
         queue = self.queues[qid]
         floor_before = queue.floor_used
-        outcome = super()._admit(port, hdr, aprio, cells, now_us)
+        outcome = super()._admit(port, hdr, aprio, cells, now_us, cycle)
         if outcome.admitted:
             self._charge_high(port, aprio, cells, queue.floor_used - floor_before)
         return outcome
