@@ -323,9 +323,7 @@ class RateEnv(DrivenEnv):
                 value = await self.read64(addr)
                 if value != self.model.counter(addr):
                     self.error(f"counter {name} at 0x{addr:04x}: read {value}, model {self.model.counter(addr)}")
-            if any(model[reason] for reason in regs.DROP_REASONS):
-                self.error(f"the model drops frames at admission in a run meant to be lost only by overload: {model}")
-            await self.check_losses(seen, figures, lossless_ports)
+            await self.check_losses(seen, model, figures, lossless_ports)
             if seen["DROP_NO_FREE_CELL"]:
                 self.error(f"DROP_NO_FREE_CELL {seen['DROP_NO_FREE_CELL']}")
         await self.check_idle_state(QPNS)
@@ -339,14 +337,15 @@ class RateEnv(DrivenEnv):
                 self.error(f"{len(queue)} packets missing on queue {key}")
         return figures
 
-    async def check_losses(self, seen, figures, lossless_ports=()):
+    async def check_losses(self, seen, model, figures, lossless_ports=()):
         """Every lost packet is counted, per port, with the frames offered equal to those delivered plus the
         drop counters.
 
-        The model forwards every frame of these runs, so a frame can only be lost to a full cell queue of its
-        port (DROP_OVERFLOW) or a full admission queue (DROP_OVERRUN, which names no port). A frame that its
-        cell queue dropped whole never reached admission, while one that was ended later was admitted first
-        and keeps its count in ADMIT.
+        A frame the model forwards can only be lost to a full cell queue of its port (DROP_OVERFLOW) or a full
+        admission queue (DROP_OVERRUN, which names no port). A frame the model drops at admission and the block
+        drops in either queue is counted there instead of under the model's reason. A frame that its cell
+        queue dropped whole never reached admission, while one that was ended later was admitted first and
+        keeps its count in ADMIT.
         """
         lost = [0] * self.num_ports
         for outcome in self.lost:
@@ -376,9 +375,14 @@ class RateEnv(DrivenEnv):
             if seen["DROP_OVERRUN"] == 0 and offered != delivered + sum(counted.values()):
                 self.error(f"port {port}: {offered} frames offered, {delivered} delivered and "
                            f"{sum(counted.values())} counted as dropped {counted}")
-        if len(self.lost) != overflow_total + seen["DROP_OVERRUN"]:
-            self.error(f"{len(self.lost)} packets lost, {overflow_total} in DROP_OVERFLOW and "
-                       f"{seen['DROP_OVERRUN']} in DROP_OVERRUN")
+        taken = 0
+        for reason in regs.DROP_REASONS:
+            if seen[reason] > model[reason]:
+                self.error(f"{seen[reason]} drops for {reason}, the model has {model[reason]}")
+            taken += model[reason] - seen[reason]
+        if len(self.lost) + taken != overflow_total + seen["DROP_OVERRUN"]:
+            self.error(f"{len(self.lost)} packets lost and {taken} admission drops taken by a full queue, "
+                       f"{overflow_total} in DROP_OVERFLOW and {seen['DROP_OVERRUN']} in DROP_OVERRUN")
         figures["ports"] = per_port
 
     def report(self, title, figures):
