@@ -48,7 +48,7 @@ def unmapped(num_ports):
         for prio in range(8):
             addrs.append(regs.queue_reg(port, prio, 0x1C))
         addrs += [base + 0x200, base + 0x3FC]
-        addrs += [regs.PSTAT_BASE + regs.PSTAT_STRIDE * port + 0x80,
+        addrs += [regs.PSTAT_BASE + regs.PSTAT_STRIDE * port + 8 * len(regs.PORT_STATS),
                   regs.PSTAT_BASE + regs.PSTAT_STRIDE * port + 0xFC]
     addrs += [regs.GSTAT_BASE + 8 * len(regs.GLOBAL_STATS), regs.GSTAT_BASE + 0xFC, 0x2800, 0x2FFC]
     addrs += [regs.DSTAT_BASE + 0x20 * 8 * num_ports, 0x3FFC, 0x4000, 0x8000, 0xFFFC]
