@@ -1,18 +1,21 @@
-import math
 import random
 from fractions import Fraction
 from functools import lru_cache
 
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
-from kpenv import CLK_NS, HOST_BYTES, Meta, packets, regs, watchdog
-from kpmac import WIRE_OVERHEAD, DrivenEnv, MacDriver, wire_record
+from kpenv import CLK_NS, HOST_BYTES, DrivenEnv, Meta, packets, regs, watchdog
+from kpmac import WIRE_OVERHEAD, wire_record
 
 # bytes on the wire in one 3 ns cycle
 WIRE_100G = Fraction(75, 2)
 WIRE_25G = Fraction(75, 8)
 
 QPNS = (0x000C01, 0x010C02, 0x000C03, 0x020C04)
+
+# per-port counters of frames that never reach the host
+PORT_DROPS = ("DROP_RUNT", "DROP_FCS", "DROP_OVERSIZE", "DISCARD_SYNC", "DROP_IPCSUM", "DROP_ICRC", "DROP_LENGTH",
+              "DROP_UNKNOWN_QP", "DROP_OVERFLOW")
 
 # every residue modulo 64 over the whole range, then the edges
 SWEEP_LENGTHS = list(range(64, 9217, 65)) + [64, 65, 127, 128, 129, 9215, 9216]
@@ -142,73 +145,6 @@ class PortFeed:
         return record
 
 
-class PacedDriver(MacDriver):
-    """MAC driver that holds every port at its exact wire rate on average, or sends a beat every cycle.
-
-    A frame that starts on time keeps the fractional wire time left by the one before it, so the cycle
-    rounding of each start never lowers the offered rate.
-    """
-
-    def __init__(self, env, num_ports, mac_w, wire_bytes_per_cycle):
-        super().__init__(env, num_ports, mac_w, wire_bytes_per_cycle or 1)
-        self.wire_rate = None if wire_bytes_per_cycle is None else Fraction(wire_bytes_per_cycle)
-        self.wire_free = [None] * num_ports
-        self.wire_start = [None] * num_ports
-        self.starved = [True] * num_ports
-
-    def _start(self, port):
-        index = port.index
-        free = self.wire_free[index]
-        cycle = self.env.cycle
-        if free is not None and cycle < math.ceil(free):
-            return
-        record = port.source(index, cycle)
-        if record is None:
-            self.starved[index] = True
-            return
-        on_time = free is not None and not self.starved[index] and cycle == math.ceil(free)
-        start = free if on_time else Fraction(cycle)
-        self.starved[index] = False
-        if self.wire_start[index] is None:
-            self.wire_start[index] = start
-        if self.wire_rate is not None:
-            self.wire_free[index] = start + (len(record.wire) + WIRE_OVERHEAD) / self.wire_rate
-        port.frame = record
-        port.beat = 0
-        port.sent.append(record)
-
-    async def run(self):
-        env = self.env
-        dut = self.dut
-        self._drive()
-        while True:
-            await RisingEdge(dut.clk)
-            if env.in_reset:
-                for port in self.ports:
-                    port.frame = None
-                self._drive()
-                continue
-            ready = int(dut.mac_rx_tready.value)
-            valid = int(dut.mac_rx_tvalid.value)
-            for port in self.ports:
-                bit = 1 << port.index
-                record = port.frame
-                if record is not None and valid & bit and ready & bit:
-                    if port.beat == 0:
-                        record.start_cycle = env.cycle
-                        env._model_receive(record)
-                    port.beat += 1
-                    if port.beat * self.beat_bytes >= len(record.wire):
-                        record.end_cycle = env.cycle
-                        port.frame = None
-                if port.frame is None and port.source is not None:
-                    self._start(port)
-                if env.port_up and env.enabled_ports & bit and not ready & bit:
-                    env.error(f"mac_rx_tready of port {port.index} low at cycle {env.cycle} while the block runs")
-                    env.port_up = False
-            self._drive()
-
-
 class RateEnv(DrivenEnv):
     """Paced MAC on every port, a host that never stalls and a scoreboard that tells drops apart.
 
@@ -217,14 +153,14 @@ class RateEnv(DrivenEnv):
     """
 
     def __init__(self, dut, seed, num_ports, mac_w, wire_bytes_per_cycle):
-        super().__init__(dut, seed, num_ports, mac_w, wire_bytes_per_cycle or 1)
-        self.driver = PacedDriver(self, num_ports, mac_w, wire_bytes_per_cycle)
+        super().__init__(dut, seed, num_ports, mac_w, wire_bytes_per_cycle)
         self.feeds = [PortFeed() for _ in range(num_ports)]
         for port in range(num_ports):
             self.driver.set_source(port, self.feeds[port])
         self.credit_gap = 0
         self.lost = []
         self.max_backlog = 0
+        self.delivered_by_port = [0] * num_ports
 
     # scoreboard
     def _host_packet(self, frame):
@@ -239,6 +175,7 @@ class RateEnv(DrivenEnv):
                           if outcome.data == data and outcome.meta == meta), None)
             for _ in range(match or 0):
                 self._lose(queue.popleft())
+            self.delivered_by_port[meta.port] += 1
         super()._host_packet(frame)
 
     def _lose(self, outcome):
@@ -278,7 +215,6 @@ class RateEnv(DrivenEnv):
         await self.write(regs.COMMIT, 1)
         for qpn in QPNS:
             await self.qp_install(qpn)
-        self.start_driver()
         await self.enable_ports((1 << self.num_ports) - 1)
 
     async def settle(self, quiet_cycles=4000):
@@ -367,7 +303,7 @@ class RateEnv(DrivenEnv):
         drops["ADMIT"] = sum(stats["ADMIT"] for stats in self.model.port_stats)
         return drops
 
-    async def finish_rate(self, strict):
+    async def finish_rate(self, strict, lossless_ports=()):
         """Strict: zero drops and every counter as the model has it. Otherwise every drop counted."""
         await self.settle()
         figures = self.rates()
@@ -375,7 +311,7 @@ class RateEnv(DrivenEnv):
         model = self.model_drops()
         figures["counters"] = seen
         figures["lost_by"] = self.lost_summary()
-        unmodelled = ("ADMIT", "DROP_OVERRUN", "DROP_NO_FREE_CELL") + regs.DROP_REASONS
+        unmodelled = ("ADMIT", "DROP_OVERRUN", "DROP_NO_FREE_CELL", "DROP_OVERFLOW") + regs.DROP_REASONS
         if strict:
             if self.lost:
                 self.error(f"{len(self.lost)} packets lost, block counters {seen}")
@@ -387,11 +323,7 @@ class RateEnv(DrivenEnv):
                 value = await self.read64(addr)
                 if value != self.model.counter(addr):
                     self.error(f"counter {name} at 0x{addr:04x}: read {value}, model {self.model.counter(addr)}")
-            if seen["ADMIT"] != model["ADMIT"]:
-                self.error(f"ADMIT {seen['ADMIT']}, model {model['ADMIT']} after {len(self.lost)} lost packets")
-            counted = seen["DROP_OVERRUN"] + sum(seen[reason] - model[reason] for reason in regs.DROP_REASONS)
-            if counted != len(self.lost):
-                self.error(f"{len(self.lost)} packets lost, {counted} drops counted: {seen}")
+            await self.check_losses(seen, model, figures, lossless_ports)
             if seen["DROP_NO_FREE_CELL"]:
                 self.error(f"DROP_NO_FREE_CELL {seen['DROP_NO_FREE_CELL']}")
         await self.check_idle_state(QPNS)
@@ -405,14 +337,63 @@ class RateEnv(DrivenEnv):
                 self.error(f"{len(queue)} packets missing on queue {key}")
         return figures
 
+    async def check_losses(self, seen, model, figures, lossless_ports=()):
+        """Every lost packet is counted, per port, with the frames offered equal to those delivered plus the
+        drop counters.
+
+        A frame the model forwards can only be lost to a full cell queue of its port (DROP_OVERFLOW) or a full
+        admission queue (DROP_OVERRUN, which names no port). A frame the model drops at admission and the block
+        drops in either queue is counted there instead of under the model's reason. A frame that its cell
+        queue dropped whole never reached admission, while one that was ended later was admitted first and
+        keeps its count in ADMIT.
+        """
+        lost = [0] * self.num_ports
+        for outcome in self.lost:
+            lost[outcome.meta.port] += 1
+        overflow_total = 0
+        per_port = []
+        for port in range(self.num_ports):
+            offered = sum(1 for record in self.driver.ports[port].sent if record.outcome is not None)
+            delivered = self.delivered_by_port[port]
+            counted = {name: await self.read64(regs.port_stat(port, name)) for name in PORT_DROPS}
+            for prio in range(8):
+                for reason in regs.DROP_REASONS:
+                    counted[reason] = counted.get(reason, 0) + await self.read64(
+                        regs.drop_stat(8 * port + prio, reason))
+            admitted = await self.read64(regs.port_stat(port, "ADMIT"))
+            model_admitted = self.model.port_stats[port]["ADMIT"]
+            overflow = counted["DROP_OVERFLOW"]
+            overflow_total += overflow
+            ended = admitted - model_admitted
+            per_port.append({"offered": offered, "delivered": delivered, "lost": lost[port],
+                             "DROP_OVERFLOW": overflow, "admitted then ended": ended})
+            if not 0 <= ended <= overflow:
+                self.error(f"port {port}: ADMIT {admitted}, {model_admitted} delivered by the model's count, "
+                           f"with {overflow} frames in DROP_OVERFLOW")
+            if port in lossless_ports and lost[port]:
+                self.error(f"port {port}: {lost[port]} frames lost on a port within its rate")
+            if seen["DROP_OVERRUN"] == 0 and offered != delivered + sum(counted.values()):
+                self.error(f"port {port}: {offered} frames offered, {delivered} delivered and "
+                           f"{sum(counted.values())} counted as dropped {counted}")
+        taken = 0
+        for reason in regs.DROP_REASONS:
+            if seen[reason] > model[reason]:
+                self.error(f"{seen[reason]} drops for {reason}, the model has {model[reason]}")
+            taken += model[reason] - seen[reason]
+        if len(self.lost) + taken != overflow_total + seen["DROP_OVERRUN"]:
+            self.error(f"{len(self.lost)} packets lost and {taken} admission drops taken by a full queue, "
+                       f"{overflow_total} in DROP_OVERFLOW and {seen['DROP_OVERRUN']} in DROP_OVERRUN")
+        figures["ports"] = per_port
+
     def report(self, title, figures):
         self.log.info(
             "%s: %d frames offered, %d delivered, %d lost; offered %.3f Gb/s of frame bytes (%.3f Gb/s on the "
             "wire) over %.1f cycles, MAC beats over %d cycles, delivered %.3f Gb/s over %d cycles, backlog at "
-            "most %d packets; counters %s; lost %s",
+            "most %d packets; counters %s; lost %s; by port %s",
             title, figures["frames"], figures["delivered"], figures["lost"], figures["offered_gbps"],
             figures["wire_gbps"], figures["wire_cycles"], figures["mac_cycles"], figures["delivered_gbps"],
-            figures["host_cycles"], figures["max_backlog"], figures["counters"], figures["lost_by"])
+            figures["host_cycles"], figures["max_backlog"], figures["counters"], figures["lost_by"],
+            figures.get("ports"))
 
     def check_rate(self, figures):
         if figures["delivered_gbps"] < figures["offered_gbps"]:
@@ -432,3 +413,35 @@ async def run_rate(dut, title, plans, num_ports, mac_w, wire_rate, seed, strict,
         env.check()
 
     await watchdog(body(), max_cycles)
+
+
+# burst tolerance runs: one KP4 port at a beat every cycle, the other three at 25 Gb/s with 65-byte frames
+SHORT = 65
+JUMBO = 9216
+BURST_SEED = 781
+
+
+def sized_frames(length, count, rng, start):
+    fitting = [kind for kind in KINDS if kind_minimum(kind) <= length]
+    return [build_frame(fitting[index % len(fitting)], length, start + index, rng) for index in range(count)]
+
+
+async def run_burst(dut, title, length, count, strict, ports=4):
+    """Port 0 sends count frames of length at a beat every cycle, while the other ports send 65-byte frames
+    at 25 Gb/s for as long, every port starting from an empty queue."""
+    env = RateEnv(dut, BURST_SEED, ports, 128, WIRE_25G)
+    env.driver.set_rate(0, None)
+    rng = random.Random(BURST_SEED)
+
+    async def body():
+        await env.bring_up_rate()
+        beats = -(-length // 16) * count
+        other = int(beats * WIRE_25G / (SHORT + WIRE_OVERHEAD)) + 8
+        env.load_wire(0, sized_frames(length, count, rng, 0))
+        for port in range(1, ports):
+            env.load_wire(port, sized_frames(SHORT, other, rng, 100000 * port))
+        figures = await env.finish_rate(strict, lossless_ports=range(1, ports))
+        env.report(title, figures)
+        env.check()
+
+    await watchdog(body(), 400000)

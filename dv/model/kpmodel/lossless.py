@@ -91,11 +91,11 @@ class StagedModel(KpModel):
         return bool((self.port_cfg(port, regs.P_CFG) >> (8 + prio)) & 1)
 
     # admission, with the charge split kept for the high bound
-    def _admit(self, port, hdr, aprio, cells, now_us):
+    def _admit(self, port, hdr, aprio, cells, now_us, cycle=None):
         qid = 8 * port + aprio
         queue = self.queues[qid]
         floor_before = queue.floor_used
-        outcome = super()._admit(port, hdr, aprio, cells, now_us)
+        outcome = super()._admit(port, hdr, aprio, cells, now_us, cycle)
         if outcome.admitted:
             self._charge_high(port, aprio, cells, queue.floor_used - floor_before)
         return outcome
@@ -237,8 +237,9 @@ class StagedModel(KpModel):
         self.buffered -= 1
         self.global_stats["HOST_PKTS"] += 1
 
-    def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False, aborted=False):
-        outcome = super().receive(port, frame, fcs_error, now_us, in_progress, aborted)
+    def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False, aborted=False, cycle=None,
+                verdict_cycle=None):
+        outcome = super().receive(port, frame, fcs_error, now_us, in_progress, aborted, cycle, verdict_cycle)
         if outcome.forwarded:
             surplus = outcome.meta.cells - outcome.cells_used
             if surplus > 0:
