@@ -53,6 +53,7 @@ include tools/sim.mk
 include tools/formal.mk
 include tools/mutants.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 .PHONY: lint elab test check-tools clean FORCE
 FORCE:

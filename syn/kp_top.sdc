@@ -13,17 +13,16 @@ set port_delay_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+
 # reset
 # At the top, rst_n only clears the reset synchronizer, whose two flip-flops
-# retime its release to clk, so no path from the port is timed. A unit that is
-# built alone takes its reset from that synchronizer, a register, so there
-# rst_n is timed like any other input.
+# retime its release to clk, so no path from the port is timed. It still has
+# port delays like every other input. A unit that is built alone takes its
+# reset from that synchronizer, a register, so there rst_n is timed.
 set reset_sync [get_cells -quiet u_reset_sync*]
 if {[llength $reset_sync] > 0} {
-  set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
   set_false_path -from [get_ports rst_n]
-} else {
-  set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 }
 
 # q-channel request

@@ -1,0 +1,43 @@
+# The build's netlist comes from synthesis, so this flow starts at the
+# floorplan. DESIGN_NICKNAME names the build and SYNTH_NETLIST_FILES its
+# netlist, both given on the command line.
+export DESIGN_NAME = kp_top
+export DESIGN_NICKNAME ?= kp1
+export PLATFORM = asap7
+
+export SDC_FILE = $(dir $(DESIGN_CONFIG))kp_top.sdc
+
+# macros
+export ADDITIONAL_LEFS = \
+  $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+# The 160 single-port macros and 44 register files hold over 95% of the cell
+# area, so the core is sized for them, with room for the channels in front of
+# their pins.
+export CORE_UTILIZATION ?= 55
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY ?= 0.60
+
+# Recovery and removal checks are left out until the reset tree is built,
+# because the reset net leaves synthesis unbuffered with a fan-out of tens of
+# thousands and would otherwise steer the repairs before placement.
+# They are turned on again before the reset tree is built, and from there on
+# the setting is carried in the SDC of each stage.
+export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))pnr_data_pins.tcl
+export PRE_RESIZE_TCL = $(dir $(DESIGN_CONFIG))pnr_all_pins.tcl
+
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl
