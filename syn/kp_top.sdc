@@ -33,6 +33,16 @@ if {[llength $qreqn_port] > 0} {
   set_false_path -from $qreqn_port
 }
 
+# q-channel activity
+# qactive goes to the same clock controller and is driven without a clock, so
+# that a register access or a credit return can wake a stopped block. The
+# controller synchronizes it, so the path from the inputs and the busy flags
+# to the port is not timed against clk.
+set qactive_port [get_ports -quiet qactive]
+if {[llength $qactive_port] > 0} {
+  set_false_path -to $qactive_port
+}
+
 set_input_delay -max $port_delay_max -clock clk $data_inputs
 set_input_delay -min $port_delay_min -clock clk $data_inputs
 set_output_delay -max $port_delay_max -clock clk [all_outputs]
