@@ -27,16 +27,23 @@ Constraints
 Constraint             Value               Reason
 =====================  ==================  ====================================
 Clock ``clk``          3,000 ps            333 MHz
-Input delay            max 600, min 50     Every port is synchronous to
-                                           ``clk``. The neighbours are taken to
-                                           use a fifth of the cycle. The
-                                           minimum is a clock-to-output at the
-                                           fast corner.
-Output delay           max 600, min 50     As for inputs
-``rst_n``              false path          At the top it only clears the reset
+Input delay            max 600, min 50     Every input but ``clk`` is taken
+                                           as synchronous to ``clk``. The
+                                           neighbours are taken to use a fifth
+                                           of the cycle. The minimum is a
+                                           clock-to-output at the fast corner.
+Output delay           max 600, min 50     As for inputs, on every output
+``rst_n``              false path from     At the top it only clears the reset
                                            synchronizer. A unit built alone
                                            times it as an input, since it then
                                            stands for the synchronized reset.
+``qreqn``              false path from     It comes from the clock controller,
+                                           which is not synchronous to ``clk``,
+                                           and enters a synchronizer only.
+``qactive``            false path to       It is driven without a clock
+                                           (Interface specification, Power
+                                           management), and the clock
+                                           controller synchronizes it.
 Maximum transition     320 ps              The library limit, stated on the
                                            design so that synthesis buffers
                                            wide nets itself
@@ -230,9 +237,96 @@ latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
 ``kp_clock_gate`` (360 in KP1 and 924 in KP4, from ``make synth-kp1`` and
 ``make synth-kp4``), and ``make synth`` fails on any other.
 
+Layout
+======
+
+Each build is laid out whole by the stock OpenROAD flow scripts for ASAP7,
+with the router in place of OpenROAD, from the netlist of ``make
+synth-<build>`` and ``syn/kp_top.sdc``. ``make pnr`` runs both builds one
+after the other, and ``make pnr-kp1`` and ``make pnr-kp4`` run one. The
+settings of both builds are in ``syn/config.mk``, and the commands are in
+``tools/``.
+
+==========================  ==============================  ===============================
+Setting                     Value                           Reason
+==========================  ==============================  ===============================
+``CORNER``, ``CORNERS``     ``WC``, ``WC BC``               Setup and hold are timed at the
+                                                            slow corner (SS, 0.63 V,
+                                                            100 C) and the fast one (FF,
+                                                            0.77 V, 25 C)
+``WC_LIB_FILES``,           the corner's cells and          The macros have one library,
+``BC_LIB_FILES``            ``ADDITIONAL_LIBS``             which serves both corners
+``ADDITIONAL_LEFS``,        ``fakeram7_2048x39``,           The macros of the RAM wrappers
+``ADDITIONAL_LIBS``         ``fakeregfile_128x64``
+``GDS_ALLOW_EMPTY``         ``fake.*``                      The macros have no layout
+``CORE_UTILIZATION``        55, aspect ratio 1              The macros hold over 95% of
+                                                            the cell area
+``MACRO_PLACE_HALO``        2 2                             Channels for the pins on the
+                                                            macros' left edges
+``PLACE_DENSITY``           0.60                            The platform's value
+==========================  ==============================  ===============================
+
+The macros are placed by the flow's macro placer. The reset net leaves
+synthesis unbuffered, with a fan-out in the tens of thousands, so the
+recovery and removal checks are turned off for the floorplan and global
+placement (``syn/pnr_data_pins.tcl``) and on again before the reset tree is
+built (``syn/pnr_all_pins.tcl``). Every stage after that, and the sign-off
+figures, time them.
+
+After the final report, ``syn/pnr_report.tcl`` writes the figures below, and
+``syn/pnr_check.py`` judges them with the router's DRC report, the final SDC
+and the final netlist. A layout passes when the flow finished, no net is left
+unrouted, the router reports no DRC violation, setup and hold slack are not
+negative at either corner with propagated clocks and extracted parasitics,
+every port bit but ``clk`` has a minimum and a maximum delay, and every timing
+exception of the SDC has its reason in a comment.
+
+Results
+-------
+
+KP1 was laid out whole with ``make pnr-kp1`` from the RTL of commit
+``bb9759c`` and the SDC of this branch, on an 8-core machine that other jobs
+kept loaded (load average 30 to 37), with ``NUM_CORES`` at 4. Its netlist has
+146,738 cells and 573,540 um2 (``make synth-kp1``, layout estimate 129 ps), of
+which the 160 ``fakeram7_2048x39`` and 44 ``fakeregfile_128x64`` macros take
+554,276 um2. The core is 1,030 um square.
+
+The run had not finished detailed routing when these figures were read, so no
+sign-off figure of KP1 is given. The stages that did finish gave the following
+figures, from the flow's own reports, with both corners taken together. They
+are estimates, not the extracted sign-off timing.
+
+=======================  ===========  ===========  ===========  ============
+Stage                    Wall time    Setup WNS    Hold WNS     Setup TNS
+                                      (ps)         (ps)         (ps)
+=======================  ===========  ===========  ===========  ============
+Floorplan and macros     2 min 52 s   711          -3.07        0
+Placement                11 min 42 s  -1,623       3.17         -171,055
+Clock tree and repair    17 min 54 s  1.84         13.88        0
+Global route and repair  6 min 2 s    337.59       16.83        0
+=======================  ===========  ===========  ===========  ============
+
+The floorplan and placement figures are before any timing repair with
+propagated clocks, and the floorplan's leaves out the reset recovery checks.
+Detailed routing started with 22,238 violations and had 4,893 left after five
+passes. KP4 had reached the clock tree after an hour with ``NUM_CORES`` at 2,
+and was not finished.
+
+A first run of KP1 was stopped by hand in the clock tree's repair, which had
+left one failing endpoint, the output ``qactive``, at -663 ps. It is driven
+without a clock from the port inputs and the busy flags of every unit, so its
+path crosses the die. The SDC now leaves it untimed, with its reason
+(Constraints), and the run above is the second.
+
+The SDC change also moved the synthesis results, which the table under
+Results above gives from before it. The netlists that were laid out have
+146,738 cells (KP1) and 239,084 cells (KP4), and fan-out setup slacks of
+106 ps (KP1) and -294 ps (KP4, in the floor split of ``u_admit``), with the
+same RTL.
+
 Not run
 =======
 
-No layout was made, so no figure above is a post-layout slack. Hold, the fast
-corner, power and an equivalence check of the netlists against the RTL were
-not run.
+No layout has been finished, so no figure above is a sign-off slack. Power,
+an equivalence check of the netlists against the RTL and a DRC of the GDS
+by another tool than the router were not run.
