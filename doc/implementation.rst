@@ -291,8 +291,9 @@ kept loaded (load average 30 to 37), with ``NUM_CORES`` at 4. Its netlist has
 which the 160 ``fakeram7_2048x39`` and 44 ``fakeregfile_128x64`` macros take
 554,276 um2. The core is 1,030 um square.
 
-The run had not finished detailed routing when these figures were read, so no
-sign-off figure of KP1 is given. The stages that did finish gave the following
+The run did not finish. Detailed routing stopped with 5,059 violations and
+nets left open, so the flow ended there and ``make pnr-kp1`` fails, and no
+sign-off figure of KP1 is given. The stages before it gave the following
 figures, from the flow's own reports, with both corners taken together. They
 are estimates, not the extracted sign-off timing.
 
@@ -308,12 +309,18 @@ Global route and repair  6 min 2 s    337.59       16.83        0
 
 The floorplan and placement figures are before any timing repair with
 propagated clocks, and the floorplan's leaves out the reset recovery checks.
-Detailed routing started with 22,238 violations and had 1,709 left after nine
-iterations, most of them metal spacing on M4, the layer of the macro pins.
+Detailed routing started with 22,238 violations, fell to 1,709 after nine
+iterations and ended at 5,059 after its last round (36 min 49 s), when the
+router judged that the count no longer fell and stopped. Of these, 4,660 are
+on M4, the layer of the macro pins (metal spacing 2,180, end of line 832,
+shorts 688, end-of-line keep-out 666, corner spacing 291), and 21 are opens.
+The router names places where pins or wires are hemmed in by obstructions or
+supply wires. Wider channels at the macro pins than the 2 um halo were not
+tried.
 
 KP4 was laid out whole in the same way at the same time, with ``NUM_CORES``
 at 2. Its netlist has 239,084 cells and 590,419 um2, with the same macros. It
-had reached global routing when these figures were read.
+was in global routing when these figures were read, and did not finish.
 
 =======================  ===========  ===========  ===========  ============
 Stage                    Wall time    Setup WNS    Hold WNS     Setup TNS
