@@ -320,7 +320,7 @@ tried.
 
 KP4 was laid out whole in the same way at the same time, with ``NUM_CORES``
 at 2. Its netlist has 239,084 cells and 590,419 um2, with the same macros. It
-was in global routing when these figures were read, and did not finish.
+was in detailed routing when these figures were read, and did not finish.
 
 =======================  ===========  ===========  ===========  ============
 Stage                    Wall time    Setup WNS    Hold WNS     Setup TNS
@@ -329,14 +329,14 @@ Stage                    Wall time    Setup WNS    Hold WNS     Setup TNS
 Floorplan and macros     6 min 24 s   495          -2.41        0
 Placement                30 min 38 s  -2,656       -0.96        -411,789
 Clock tree and repair    30 min 35 s  -824         2.32         -21,201
+Global route and repair  8 min 25 s   204.00       0.57         0
 =======================  ===========  ===========  ===========  ============
 
-After the clock tree, the worst KP4 path starts at the bank sleep register
-``u_buf.u_sleep.bf_sleep_q[5]`` and ends at the address pin of the macro
+After the clock tree, the worst KP4 path started at the bank sleep register
+``u_buf.u_sleep.bf_sleep_q[5]`` and ended at the address pin of the macro
 ``u_buf.g_bank[2].u_ram.g_macro.g_tile[6].u_macro``, with the launching
-register's clock 1,151 ps after the source. The repair had also worked on
-``u_ingress.g_port[2].u_port.ig_data_s1[7]``. Global routing repairs again,
-so this is not the build's final slack.
+register's clock 1,151 ps after the source. The repair after global routing
+closed it.
 
 A first run of KP1 was stopped by hand in the clock tree's repair, which had
 left one failing endpoint, the output ``qactive``, at -663 ps. It is driven
