@@ -190,8 +190,7 @@ follows every register clock pin back through buffers to a gate or to
 parent, and the RAM macros are not counted. The script writes the table that
 the clock-enable monitor of the testbench reads, one file a build
 (``dv/checkers/kp_cg_table_kp1.svh`` and ``dv/checkers/kp_cg_table_kp4.svh``).
-The tables must be written again after every change of the RTL, from the
-netlists of ``make synth-kp1`` and ``make synth-kp4``.
+``make cg-tables`` synthesizes both builds and writes both tables.
 
 =====  =====  ===========  ===================  ==========
 Build  Gates  Gated bits   Free-running bits    Free share
@@ -202,17 +201,26 @@ KP4    924    69,806       5,543                7.4%
 
 The figures were read from the netlists of ``make synth-kp1`` and ``make
 synth-kp4``. The holding registers of the RAM wrappers are clocked only in the
-cycle after a read, and every entry of ``kp_fifo`` only in the cycle it is
-written. Most of the remaining free-running bits are pointers, counters and
-valid flags.
+cycle after a read. The FIFOs (``kp_fifo`` and the elastic write FIFO
+``kp_buf_fifo``) keep their entries in ``kp_entry_store``, which clocks each
+entry only in the cycle it is written. Most of the remaining free-running bits
+are pointers, counters and valid flags.
 
 The monitor, ``u_cg_monitor`` in ``kp_top``, adds the total register bits and
 the bits whose gate is off in every cycle, so a test takes the gated share of
 register-bit cycles over its window from two readings. A gate is counted as
 off when its own enable or the enable of any gate above it is low. The monitor
-selects the table of its build by ``NUM_PORTS``. A table entry with no gate in
-the design stops the build of the simulation, and a gate with no table entry
-stops the simulation at time zero.
+selects the table of its build by ``NUM_PORTS``.
+
+The monitor is bound only in the tests that measure power (``top_power_load``,
+``top_bank_sleep``, ``top_kp4_power_load``, ``top_kp4_bank_sleep`` and
+``top_kp4_port_gating``), so no other test depends on the tables. Each table
+holds a 64-bit digest of the contents of its build's sources and the files they
+include, and ``dv/top/unit.mk`` passes the digest of the sources that those
+tests compile. The simulation stops at time zero with a message that names
+``make cg-tables`` when the two differ, which any change of the RTL causes, and
+when the design holds a gate that the table does not. A table entry with no
+gate in the design stops the build of the simulation.
 
 ====================  ==========  ==========================================
 Signal                Width       Meaning
@@ -349,6 +357,61 @@ Results above gives from before it. The netlists that were laid out have
 146,738 cells (KP1) and 239,084 cells (KP4), and fan-out setup slacks of
 106 ps (KP1) and -294 ps (KP4, in the floor split of ``u_admit``), with the
 same RTL.
+
+Coverage
+========
+
+Line and branch coverage is measured by Verilator in every run of ``make test``
+and merged over both builds and every unit and top-level test by ``make
+coverage`` (``tools/README.rst``, Coverage). A line is a source line of a
+procedural block under ``rtl/``, and a branch is an arm of an ``if``, a
+``case`` or a conditional operator. The checkers and testbenches are not
+counted. The targets are 90 % of lines and 90 % of branches.
+
+Points that no traffic at the ports can reach are excluded in
+``dv/coverage/exclusions.txt``, each with its reason. The entries by unit:
+
+=============  =======  ===========================================================================
+Unit           Entries  Excluded
+=============  =======  ===========================================================================
+``include``    6        the SECDED column function, which runs only at elaboration
+``kp_csr_pm``  1        the default arm of the queue register write, whose word the decoder refuses
+=============  =======  ===========================================================================
+
+The cover points of the test plan are covergroups in ``dv/checkers/*_cov.sv``,
+bound into ``kp_top`` and its units and compiled into the top-level models
+only. Their minimum hits are in ``dv/coverage/cover_points.txt``.
+
+The whole suite has not yet been run with coverage on. The figures below are
+the report that ``make coverage`` prints, taken over the merged data of the 7
+runs that had finished (``top_kp4_qchannel``, ``top_qchannel``,
+``top_qp_wait``, ``top_rate``, ``top_rate_overload``, ``top_rate_sweep`` and
+``top_stat_wait``). No unit test is among them, so they are not the figures of
+the suite.
+
+================  ============  =======  ===========  =======
+Unit              Lines         Share    Branches     Share
+================  ============  =======  ===========  =======
+``kp_admission``  8 of 8        100.0 %  2 of 2       100.0 %
+``kp_admit``      248 of 252    98.4 %   95 of 98     96.9 %
+``kp_buf``        120 of 122    98.4 %   45 of 48     93.8 %
+``kp_csr_pm``     377 of 417    90.4 %   173 of 202   85.6 %
+``kp_ecn``        85 of 88      96.6 %   18 of 22     81.8 %
+``kp_icrc``       305 of 313    97.4 %   127 of 129   98.4 %
+``kp_ingress``    146 of 172    84.9 %   51 of 58     87.9 %
+``kp_link``       399 of 412    96.8 %   164 of 172   95.3 %
+``kp_parser``     126 of 128    98.4 %   74 of 76     97.4 %
+``kp_pfc``        85 of 89      95.5 %   26 of 28     92.9 %
+``kp_qpctx``      191 of 202    94.6 %   79 of 85     92.9 %
+``kp_sched``      179 of 179    100.0 %  63 of 64     98.4 %
+``lib``           85 of 87      97.7 %   33 of 34     97.1 %
+whole             2354 of 2469  95.3 %   950 of 1018  93.3 %
+================  ============  =======  ===========  =======
+
+In those runs 19 of the 155 cover points reached their minimum. The four
+reset bins that they also show are not counted, because the models of those
+runs sampled the reset at time zero from random start values, which the
+cover module no longer does.
 
 Not run
 =======

@@ -124,11 +124,49 @@ top_kp4_port_gating.SOURCES := rtl/kp4.f
 top_kp4_port_gating.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_port_gating.MODULE := test_top_port_gating
 
-# only the tests that measure power bind the clock-enable monitor and read its gate tables
+# Only the tests that measure power bind the clock-enable monitor and read its
+# gate tables. Each passes the digest of the RTL it compiles, which the monitor
+# compares with the digest in the table, and a failed digest reads as 0.
 CG_MONITOR_TESTS := top_power_load top_bank_sleep top_kp4_power_load top_kp4_bank_sleep top_kp4_port_gating
 $(foreach test,$(CG_MONITOR_TESTS),$(eval $(test).SOURCES += dv/checkers/kp_cg_monitor.sv))
+CG_LISTS := $(sort $(foreach test,$(CG_MONITOR_TESTS),$(firstword $($(test).SOURCES))))
+$(foreach list,$(CG_LISTS),$(eval CG_DIGEST.$(list) := $$(or $$(shell $$(PYTHON) dv/checkers/cg_table.py --digest $(list)),0)))
+$(foreach test,$(CG_MONITOR_TESTS),$(eval $(test).DEFINES += KP_CG_RTL_DIGEST=$(CG_DIGEST.$(firstword $($(test).SOURCES)))))
 
 # the load, bank sleep and port gating tests check the monitor in Python every
 # cycle with ports at line rate, which takes minutes, so they run on Verilator only
 top_qchannel.SIGNOFF := yes
 top_kp4_qchannel.SIGNOFF := yes
+
+# admission outcomes, QP removal under rollback, the CNP FIFO and PFC on every priority,
+# with traffic on port 0 of either build
+COV_TOP_TESTS := cov_admission cov_qp cov_pfc cov_verdicts cov_reset cov_limits cov_thresholds cov_strobes cov_release cov_parse
+
+TESTS += $(addprefix top_,$(COV_TOP_TESTS)) $(addprefix top_kp4_,$(COV_TOP_TESTS))
+
+$(foreach test,$(COV_TOP_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(COV_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
+$(foreach test,$(COV_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(COV_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(COV_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
+$(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).TOP := kp_top))
+$(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).SOURCES := rtl/kp4.f))
+$(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(COV_TOP_TESTS),$(eval top_kp4_$(test).SIGNOFF := yes))
+
+# the QP occupancy saturates after about 33,000 cells of jumbo frames, and the CNP sweep takes
+# 262,144 cycles, which take minutes with the testbench stepping every cycle, so these run on Verilator only
+COV_LONG_TOP_TESTS := cov_occupancy cov_sweep
+
+TESTS += $(addprefix top_,$(COV_LONG_TOP_TESTS)) $(addprefix top_kp4_,$(COV_LONG_TOP_TESTS))
+
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_$(test).TOP := kp_top))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_$(test).SOURCES := rtl/kp1.f))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_kp4_$(test).TOP := kp_top))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_kp4_$(test).SOURCES := rtl/kp4.f))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_kp4_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(COV_LONG_TOP_TESTS),$(eval top_kp4_$(test).MODULE := test_top_$(test)))
+
