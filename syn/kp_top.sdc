@@ -13,17 +13,16 @@ set port_delay_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+
 # reset
 # At the top, rst_n only clears the reset synchronizer, whose two flip-flops
-# retime its release to clk, so no path from the port is timed. A unit that is
-# built alone takes its reset from that synchronizer, a register, so there
-# rst_n is timed like any other input.
+# retime its release to clk, so no path from the port is timed. It still has
+# port delays like every other input. A unit that is built alone takes its
+# reset from that synchronizer, a register, so there rst_n is timed.
 set reset_sync [get_cells -quiet u_reset_sync*]
 if {[llength $reset_sync] > 0} {
-  set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
   set_false_path -from [get_ports rst_n]
-} else {
-  set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 }
 
 # q-channel request
@@ -32,6 +31,16 @@ if {[llength $reset_sync] > 0} {
 set qreqn_port [get_ports -quiet qreqn]
 if {[llength $qreqn_port] > 0} {
   set_false_path -from $qreqn_port
+}
+
+# q-channel activity
+# qactive goes to the same clock controller and is driven without a clock, so
+# that a register access or a credit return can wake a stopped block. The
+# controller synchronizes it, so the path from the inputs and the busy flags
+# to the port is not timed against clk.
+set qactive_port [get_ports -quiet qactive]
+if {[llength $qactive_port] > 0} {
+  set_false_path -to $qactive_port
 }
 
 set_input_delay -max $port_delay_max -clock clk $data_inputs
