@@ -148,8 +148,16 @@ module kp_sched_obuf (
   always @(posedge sc_host_clk) begin
     sc_host_data_s4 <= sc_ob_rd_entry[ENT_DATA_LSB+:KP_CELL_W];
     sc_host_keep_s4 <= sc_ram_keep;
-    sc_host_last_s4 <= sc_ob_rd_entry[ENT_LAST];
     sc_host_user_s4 <= sc_ob_rd_entry[ENT_USER_LSB+:KP_HOST_USER_W];
+  end
+
+  // last is a control output, so it is reset
+  always @(posedge sc_host_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_host_last_s4 <= 1'b0;
+    end else begin
+      sc_host_last_s4 <= sc_ob_rd_entry[ENT_LAST];
+    end
   end
 
   // read credit
