@@ -375,7 +375,9 @@ module kp_link (
   wire rb_add = res_valid && !rs_commit && rs_written;
 
   // a rolled-back chain is joined to the list by one link write in its tail's bank
-  assign splice_ready = !lr_full[rb_tail_bank];
+  // An empty list takes a chain without a link write, so the bank of its
+  // tail, which has no reset and is stale then, is ignored.
+  assign splice_ready = !rb_busy || !lr_full[rb_tail_bank];
 
   kp_link_roll #(
       .BANKS(BANKS),
