@@ -125,6 +125,8 @@ class DrivenEnv(KpEnv):
         super().__init__(dut, seed=seed, num_ports=num_ports)
         self.enabled_ports = 0
         self.driver = MacDriver(self, num_ports, mac_w, wire_bytes_per_cycle)
+        # the mac buses are idle, not floating, until the driver starts
+        self.driver._drive()
 
     def start_driver(self):
         # the stream source of the base class stays idle, the driver owns the bus from here
