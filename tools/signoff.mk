@@ -51,9 +51,9 @@ define gls_run
 endef
 
 gls_netlist_args = -nospecify $(EQCHECK_DIR)/$(1)/in/netlist.v $(addprefix -v ,$(GLS_CELLS) $(GLS_MODELS))
-gls_rtl_args = $(addprefix -G,$($(1).PARAMS)) $(addprefix +incdir+,$(RTL_INCDIRS)) -f $($(1).FILES) \
-  $(addprefix -f ,$(wildcard $(CHECKERS))) --stop-after-errors 1 \
-  --two-state=random:$(GLS_SEED) --two-state-module $($(1).TOP)
+gls_rtl_x_args = $(addprefix -G,$($(1).PARAMS)) $(addprefix +incdir+,$(RTL_INCDIRS)) -f $($(1).FILES) \
+  $(addprefix -f ,$(wildcard $(CHECKERS))) --stop-after-errors 1
+gls_rtl_args = $(call gls_rtl_x_args,$(1)) --two-state=random:$(GLS_SEED) --two-state-module $($(1).TOP)
 
 define signoff_build
 
@@ -114,7 +114,7 @@ eqcheck-$(1): $(EQCHECK_DIR)/$(1)/in/netlist.v $(EQCHECK_DIR)/$(1)/in/ref.v
 	else \
 	  tail -n 5 run.log; echo "eqcheck  $(1)  FAILED with exit $$$$status  $$$$(cat seconds) s, see $(EQCHECK_DIR)/$(1)/run.log"; exit 1; fi
 
-.PHONY: gls-$(1) xstart-$(1) xstart-netlist-$(1) xstart-rtl-$(1)
+.PHONY: gls-$(1) gls-rtl-x-$(1) xstart-$(1) xstart-netlist-$(1) xstart-rtl-$(1) xstart-rtl-x-$(1)
 gls-$(1): $(EQCHECK_DIR)/$(1)/in/netlist.v | $(COCOTB_ENV) signoff-tools
 	$$(call gls_run,$(1),traffic,mixed_traffic,$(call gls_netlist_args,$(1)))
 
@@ -124,7 +124,14 @@ xstart-netlist-$(1): $(EQCHECK_DIR)/$(1)/in/netlist.v | $(COCOTB_ENV) signoff-to
 xstart-rtl-$(1): | $(COCOTB_ENV) signoff-tools
 	$$(call gls_run,$(1),xstart_rtl,x_start_idle,$(call gls_rtl_args,$(1)))
 
-xstart-$(1): xstart-netlist-$(1) xstart-rtl-$(1)
+# the RTL from X, four states, as the netlist starts
+xstart-rtl-x-$(1): | $(COCOTB_ENV) signoff-tools
+	$$(call gls_run,$(1),xstart_rtl_x,x_start_idle,$(call gls_rtl_x_args,$(1)))
+
+gls-rtl-x-$(1): | $(COCOTB_ENV) signoff-tools
+	$$(call gls_run,$(1),traffic_rtl_x,mixed_traffic,$(call gls_rtl_x_args,$(1)))
+
+xstart-$(1): xstart-netlist-$(1) xstart-rtl-$(1) xstart-rtl-x-$(1)
 
 endef
 
