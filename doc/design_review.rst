@@ -199,8 +199,9 @@ Faults found in the RTL
 =======================
 
 The RTL was also read against the specification, and the top-level tests were
-followed cell by cell where they failed. These faults were found and fixed,
-except where the last column says otherwise.
+followed cell by cell where they failed. Rows D-9 to D-11 come from the
+sign-off runs from an unknown start, traced in the RTL started from X. These
+faults were found and fixed, except where the last column says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -278,3 +279,36 @@ except where the last column says otherwise.
      - medium
      - Not fixed. The specification names no counter for an ingress overflow.
      - Top-level test ``top_kp4_rate_overload``, a known issue.
+   * - D-9
+     - Started from X, ``host_tlast`` stayed unknown on both builds from reset
+       until the first beat left, because the last bit of the host output
+       register had no reset.
+     - low
+     - The last bit of the host output register is reset to 0. The data,
+       keep and user bits keep no reset.
+     - ``make xstart-netlist-kp1``, ``make xstart-netlist-kp4``, ``make
+       xstart-rtl-x-kp1`` and ``make xstart-rtl-x-kp4``.
+   * - D-10
+     - Started from X, KP4 left ``qactive`` unknown from 4,099 cycles after
+       reset. The RTL was not at fault. The four-port testbench left the MAC
+       receive inputs floating until its port driver started at bring-up, and
+       ``qactive`` follows ``mac_rx_tvalid`` without a register, so it was
+       unknown once the QP memory clear no longer held it high.
+     - low
+     - The port driver of the testbench drives the MAC receive inputs idle
+       from the start of the test.
+     - ``make xstart-netlist-kp4`` and ``make xstart-rtl-x-kp4``.
+   * - D-11
+     - Started from X, the first rolled-back frame after reset (the ICRC
+       failure of ``mixed_traffic``) waited on the link buffer of the bank
+       named by the tail register of the rollback list, which has no reset.
+       In the RTL that wait never ended, so the port stopped resolving frames
+       (30 packets of KP4 and 1 of KP1 were never delivered). In silicon the
+       first rollback would wait on a random bank. The KP4 netlist, which also
+       had the floating inputs of D-10, stopped earlier, on ``cnp_tvalid`` at
+       X eight cycles after its first frame began, and that run was not traced
+       in the netlist.
+     - medium
+     - The tail's bank is ignored while the rollback list is empty, because
+       an empty list takes a chain without a link write.
+     - ``make gls-kp4``, ``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``.

@@ -311,15 +311,17 @@ KP1    equivalent            17,317           604 s      ``make eqcheck-kp1``
 KP4    equivalent            19,021           3,280 s    ``make eqcheck-kp4``
 =====  ====================  ===============  =========  ======================
 
-Both ended with exit 0. The compare points are the output bits (1,333 in KP1
-and 1,345 in KP4), the register inputs that the checker compares directly
-(1,080 and 2,772) and the 14,904 pins of the 204 macros of each build (160
-``fakeram7_2048x39`` and 44 ``fakeregfile_128x64``). The references hold
+These runs were made on the RTL of commit ae7a8bc, before the fixes of the
+start from X (``doc/design_review.rst``, D-9 to D-11), and were not run again
+after them. Both ended with exit 0. The compare points are the output bits
+(1,333 in KP1 and 1,345 in KP4), the register inputs that the checker compares
+directly (1,080 and 2,772) and the 14,904 pins of the 204 macros of each build
+(160 ``fakeram7_2048x39`` and 44 ``fakeregfile_128x64``). The references hold
 45,166 and 76,820 register bits and the netlists 44,717 and 76,273. The wall
 times were measured with the other jobs of an 8-core machine running (load
 average 22 to 37), where KP4 got about half a core a thread, so KP4 came
-within 320 s of its budget. With the control rule on, three KP1 runs had
-ended with no answer after 17 to 31 minutes.
+within 320 s of its budget. With the control rule on, three KP1 runs had ended
+with no answer after 17 to 31 minutes.
 
 Gate-level simulation
 ---------------------
@@ -345,24 +347,29 @@ frame on every port, after which the host drains every queue.
 =====  ==========================================  ==========  ==================
 Build  Result                                      Wall time   Target
 =====  ==========================================  ==========  ==================
-KP1    passed: 15 packets as the model, the ICRC   947 s       ``make gls-kp1``
+KP1    passed: 15 packets as the model, the ICRC   960 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
        and one XON frame, 6,900 cycles
-KP4    failed: ``cnp_tvalid`` is X at 13,868 ns    1,583 s     ``make gls-kp4``
-       (about 4,620 cycles after reset), during
-       the register set-up, so the testbench
-       stops on it before any frame is sent
+KP4    not run to its end after the fixes          over 1,290  ``make gls-kp4``
 =====  ==========================================  ==========  ==================
 
-The wall times are those of an 8-core machine that other jobs kept loaded
-(load average 25 to 37), so the netlists ran at about 9 cycles a second (KP1)
-and 3 (KP4). The same KP4 test passed on the RTL from a random two-state start
-in the sign-off simulator, with 57 packets as the model and an XOFF and an XON
-frame on each port, and failed on the RTL from X, where 30 packets were never
-delivered. These two RTL runs were made by hand with the options of
-``make xstart-rtl-kp4`` and the test filter of ``make gls-kp4``, and have no
-target of their own. The KP4 failure therefore comes from state that the RTL
-leaves unknown after reset, not from synthesis, and is a known issue.
+The netlists were synthesized from the RTL of commit 3a095e1. The wall times
+are those of an 8-core machine that other jobs kept loaded (load average 11 to
+22). The KP4 run had been going for over 1,290 s without a failure when these
+figures were taken, and its result is not recorded here. The same test
+also runs on the RTL started from X, with the bound checkers and without the
+two-state option (``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``). Both
+builds pass there, KP1 with 15 packets as the model in 60 s and KP4 with 57
+packets and an XOFF and an XON frame on each port in 104 s.
+
+Before the fixes the KP4 netlist stopped on ``cnp_tvalid`` at X at 13,868 ns,
+eight cycles after its first frame began, and the KP4 RTL from X lost 30
+packets. The RTL from X was traced to two causes. The rollback list's tail
+register has no reset, and the first rollback after reset waited on the link
+buffer of the bank it named, which in the RTL from X never cleared
+(``doc/design_review.rst``, D-11). The four-port testbench also left the MAC
+receive inputs floating until bring-up (D-10). The failing netlist run was not
+traced itself.
 
 Start from X
 ------------
@@ -371,8 +378,9 @@ Start from X
 macro word unknown and no initial values, holds reset for 8 cycles, waits for
 the QP memory clear and then idles for 4,000 cycles. From the first falling
 clock edge after ``rst_n`` rises it reads every output below once a cycle and
-fails on any bit that is X or Z. The same test runs on the RTL, with the
-bound checkers, from a random two-state start of ``kp_top``.
+fails on any bit that is X or Z. The same test runs on the RTL with the bound
+checkers, once from X as the netlist starts and once from a random two-state
+start of ``kp_top``.
 
 ====================  =============================================
 Output                Kind
@@ -401,24 +409,25 @@ Each run samples the 17 outputs in 8,102 cycles after reset.
 =====================  ==========================================  ===========================
 Run                    Result                                      Target
 =====================  ==========================================  ===========================
-KP1 netlist from X     failed: ``host_tlast`` is X in every cycle  ``make xstart-netlist-kp1``
-                       after reset, the other outputs are known
-KP4 netlist from X     failed: ``host_tlast`` is X in every cycle  ``make xstart-netlist-kp4``
-                       after reset, and ``qactive`` from 4,099
-                       cycles after reset on
+KP1 netlist from X     passed in 987 s                             ``make xstart-netlist-kp1``
+KP4 netlist from X     passed in 1,102 s                           ``make xstart-netlist-kp4``
+KP1 RTL from X         passed                                      ``make xstart-rtl-x-kp1``
+KP4 RTL from X         passed                                      ``make xstart-rtl-x-kp4``
 KP1 RTL, random        passed                                      ``make xstart-rtl-kp1``
 two-state start
 KP4 RTL, random        passed                                      ``make xstart-rtl-kp4``
 two-state start
 =====================  ==========================================  ===========================
 
-``host_tlast`` is driven by the host output register, which has no reset and
-is loaded only with a beat, so it stays unknown until the first packet leaves.
-The RTL from X (by hand, without the two-state option) shows the same outputs
-unknown from the same cycles on both builds, so neither is an artefact of
-synthesis. A two-state start cannot show an X or a Z, so the RTL runs show
-only that the control outputs settle and the bound checkers hold from a random
-start.
+Before the fixes both netlists and both RTL builds from X left ``host_tlast``
+unknown until the first packet left, because the last bit of the host output
+register had no reset (``doc/design_review.rst``, D-9). That bit is now
+reset, and the data, keep and user bits of the register keep none. KP4 also
+left ``qactive`` unknown from 4,099 cycles after reset, because the testbench
+left the MAC receive inputs floating until bring-up and ``qactive`` follows
+``mac_rx_tvalid`` without a register (D-10). A two-state start cannot show an
+X or a Z, so the two-state runs show only that the control outputs settle and
+the bound checkers hold from a random start.
 
 Checks
 ======
