@@ -350,13 +350,15 @@ Build  Result                                      Wall time   Target
 KP1    passed: 15 packets as the model, the ICRC   960 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
        and one XON frame, 6,900 cycles
-KP4    not run to its end after the fixes          over 1,290  ``make gls-kp4``
+KP4    passed: 57 packets as the model, the ICRC   1,318 s     ``make gls-kp4``
+       drop of each port, 13 marks and 4 CNP
+       requests, one XOFF and one XON frame on
+       each port, 8,627 cycles
 =====  ==========================================  ==========  ==================
 
 The netlists were synthesized from the RTL of commit 3a095e1. The wall times
 are those of an 8-core machine that other jobs kept loaded (load average 11 to
-22). The KP4 run had been going for over 1,290 s without a failure when these
-figures were taken, and its result is not recorded here. The same test
+22). The same test
 also runs on the RTL started from X, with the bound checkers and without the
 two-state option (``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``). Both
 builds pass there, KP1 with 15 packets as the model in 60 s and KP4 with 57
@@ -369,7 +371,7 @@ register has no reset, and the first rollback after reset waited on the link
 buffer of the bank it named, which in the RTL from X never cleared
 (``doc/design_review.rst``, D-11). The four-port testbench also left the MAC
 receive inputs floating until bring-up (D-10). The failing netlist run was not
-traced itself.
+traced itself, and the netlist passes after both fixes.
 
 Start from X
 ------------
