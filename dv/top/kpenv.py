@@ -63,6 +63,8 @@ class KpEnv:
         # by default the mac keeps its frame across a reset, as a real link does
         mac_w = mac_w or len(dut.mac_rx_tdata) // num_ports
         self.driver = MacDriver(self, num_ports, mac_w, wire_rate, hold_in_reset)
+        # the mac buses are idle, not floating, from time zero
+        self.driver._drive()
         self.mac_queues = [FrameQueue(self.driver, port) for port in range(num_ports)]
         for port in range(num_ports):
             self.driver.set_source(port, self.mac_queues[port])

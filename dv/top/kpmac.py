@@ -290,4 +290,3 @@ class MacDriver:
                     env.error(f"mac_rx_tready of port {port.index} low at cycle {env.cycle} while the block runs")
                     env.port_up = False
             self._drive()
-
