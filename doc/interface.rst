@@ -550,8 +550,9 @@ goes first, then a credit return, then a register command.
 A header event that arrives in a reserved cycle, or behind one, waits in a
 four-entry queue in front of the pipeline. At line rate the queue never fills.
 A header event that arrives while four events wait and none of them enters the
-pipeline is dropped before its QP lookup and counted in ``DROP_OVERRUN``, and
-its frame is rolled back like any dropped frame. Its drop decision keeps its
+pipeline is dropped before its QP lookup and counted, in the same cycle, in
+``DROP_OVERRUN`` of its port and in the global ``DROP_OVERRUN``. Its frame is
+rolled back like any dropped frame. Its drop decision keeps its
 place among the decisions of its port. Such a drop is not counted in ``ADMIT``
 or in a drop counter of a queue.
 
@@ -842,6 +843,7 @@ i     Name                    Counts
 14    PFC_XOFF_FRAMES         PFC frames with at least one XOFF
 15    PFC_XON_FRAMES          PFC frames without XOFF
 16    DROP_OVERFLOW           frames dropped because the port's cell queue was full
+17    DROP_OVERRUN            frames dropped because the admission queue was full
 ====  ======================  ===========================================================
 
 Global counters are at ``0x2400 + 8 * i``.
@@ -858,7 +860,7 @@ i     Name                    Counts
 6     ECC_UNCORRECTABLE       cells with an uncorrectable error
 7     DROP_NO_FREE_CELL       cells dropped with no free cell
 8     STORM                   queues put into drop mode
-9     DROP_OVERRUN            frames dropped because the admission queue was full
+9     DROP_OVERRUN            frames dropped because the admission queue was full, all ports
 ====  ======================  ===========================================================
 
 Drop counters per queue and reason are at ``0x3000 + 0x20 * qid + 8 * reason``

@@ -193,7 +193,8 @@
 #define KP_PS_PFC_XOFF_FRAMES 14
 #define KP_PS_PFC_XON_FRAMES 15
 #define KP_PS_DROP_OVERFLOW 16
-#define KP_PS_COUNT 17
+#define KP_PS_DROP_OVERRUN 17
+#define KP_PS_COUNT 18
 
 /* global counter index */
 #define KP_GS_HOST_PKTS 0

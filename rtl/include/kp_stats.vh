@@ -16,7 +16,8 @@ localparam KP_PS_CNP_DROP = 13;
 localparam KP_PS_PFC_XOFF_FRAMES = 14;
 localparam KP_PS_PFC_XON_FRAMES = 15;
 localparam KP_PS_DROP_OVERFLOW = 16;
-localparam KP_PS_COUNT = 17;
+localparam KP_PS_DROP_OVERRUN = 17;
+localparam KP_PS_COUNT = 18;
 
 // unit event widths per port, the ingress overflow last in its group
 localparam KP_IG_EV_W = 6;
