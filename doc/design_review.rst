@@ -331,3 +331,17 @@ except where the last column says otherwise.
      - The specification states the timing as the design has it.
      - Unit test ``admit_kp1`` (``cap_boundary``) covers the cap check, not
        these two cycles.
+   * - D-13
+     - Overrun drops were counted only in the global ``DROP_OVERRUN``, so
+       they could not be charged to a port, and per-port loss accounting
+       failed above line rate.
+     - medium
+     - Each overrun drop is also counted in ``DROP_OVERRUN`` of its port, in
+       the same cycle as the global counter, which remains the total over
+       the ports.
+     - Unit tests ``qpctx_kp1`` and ``qpctx_kp4`` (``overrun_counted_by_port``),
+       unit tests ``csr_pm_kp1`` and ``csr_pm_kp4``
+       (``overrun_counted_by_port``, ``counters_count_their_events``), and
+       top-level tests ``top_rate_overload`` and ``top_kp4_rate_overload``,
+       in which every port's frames offered equal those delivered plus its
+       drop counters.

@@ -162,6 +162,7 @@ module kp_top (
   wire [KP_CNT_W-1:0] ad_charged;
   wire [NUM_PORTS*KP_AD_EV_W-1:0] ad_ev;
   wire [KP_AD_GEV_W-1:0] ad_gev;
+  wire [NUM_PORTS-1:0] ad_overrun_ev;
   wire ad_drop_valid;
   wire [KP_QID_W-1:0] ad_drop_qid;
   wire [1:0] ad_drop_reason;
@@ -411,6 +412,7 @@ module kp_top (
     .cnp_tready(cnp_tready),
     .ad_ev(ad_ev),
     .ad_gev(ad_gev),
+    .ad_overrun_ev(ad_overrun_ev),
     .ad_drop_valid(ad_drop_valid),
     .ad_drop_qid(ad_drop_qid),
     .ad_drop_reason(ad_drop_reason),
@@ -633,6 +635,7 @@ module kp_top (
     .ic_ev(ic_ev),
     .ad_ev(ad_ev),
     .ad_gev(ad_gev),
+    .ad_overrun_ev(ad_overrun_ev),
     .ad_drop_valid(ad_drop_valid),
     .ad_drop_qid(ad_drop_qid),
     .ad_drop_reason(ad_drop_reason),

@@ -1,5 +1,8 @@
 module kp_admission_chk #(
-    parameter int DEC_W = 88
+    parameter int DEC_W = 88,
+    parameter int NUM_PORTS = 1,
+    parameter int GEV_W = 5,
+    parameter int GEV_OVERRUN = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,7 +15,9 @@ module kp_admission_chk #(
     input logic mk_ready,
     input logic mk_drop,
     input logic ad_enq_valid,
-    input logic ad_drop_valid
+    input logic ad_drop_valid,
+    input logic [GEV_W-1:0] ad_gev,
+    input logic [NUM_PORTS-1:0] ad_overrun_ev
 );
 
   localparam int ADMIT_BIT = 2;
@@ -62,10 +67,18 @@ module kp_admission_chk #(
   a_enqueue_or_drop :
   assert property (@(posedge clk) disable iff (!rst_n) !(ad_enq_valid && ad_drop_valid));
 
+  // per-port overrun events add up to the global one
+  a_overrun_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(ad_overrun_ev) == int'(ad_gev[GEV_OVERRUN]));
+
 endmodule
 
 bind kp_admission kp_admission_chk #(
-    .DEC_W(KP_DEC_W)
+    .DEC_W(KP_DEC_W),
+    .NUM_PORTS(NUM_PORTS),
+    .GEV_W(KP_AD_GEV_W),
+    .GEV_OVERRUN(KP_AD_GEV_OVERRUN)
 ) u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -78,5 +91,7 @@ bind kp_admission kp_admission_chk #(
     .mk_ready     (mk_ready),
     .mk_drop      (mk_drop),
     .ad_enq_valid (ad_enq_valid),
-    .ad_drop_valid(ad_drop_valid)
+    .ad_drop_valid(ad_drop_valid),
+    .ad_gev       (ad_gev),
+    .ad_overrun_ev(ad_overrun_ev)
 );

@@ -51,6 +51,7 @@ module kp_admission (
     cnp_tready,
     ad_ev,
     ad_gev,
+    ad_overrun_ev,
     ad_drop_valid,
     ad_drop_qid,
     ad_drop_reason,
@@ -123,6 +124,7 @@ module kp_admission (
   input wire cnp_tready;
   output wire [NUM_PORTS*KP_AD_EV_W-1:0] ad_ev;
   output wire [KP_AD_GEV_W-1:0] ad_gev;
+  output reg [NUM_PORTS-1:0] ad_overrun_ev;
   output wire ad_drop_valid;
   output wire [KP_QID_W-1:0] ad_drop_qid;
   output wire [1:0] ad_drop_reason;
@@ -340,6 +342,20 @@ module kp_admission (
       ad_dec_data = dq_data;
     end
   end
+
+  // overrun drops by port, registered with the global event
+  genvar op;
+  generate
+    for (op = 0; op < NUM_PORTS; op = op + 1) begin : g_overrun_ev
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ad_overrun_ev[op] <= 1'b0;
+        end else begin
+          ad_overrun_ev[op] <= qc_overrun && (ad_he_port == op[KP_PORT_W-1:0]);
+        end
+      end
+    end
+  endgenerate
 
   assign ad_busy = qc_busy || ec_busy || mk_valid;
 

@@ -31,6 +31,7 @@ module kp_csr_pm (
     ic_ev,
     ad_ev,
     ad_gev,
+    ad_overrun_ev,
     ad_drop_valid,
     ad_drop_qid,
     ad_drop_reason,
@@ -149,6 +150,7 @@ module kp_csr_pm (
   input wire [NUM_PORTS*KP_IC_EV_W-1:0] ic_ev;
   input wire [NUM_PORTS*KP_AD_EV_W-1:0] ad_ev;
   input wire [KP_AD_GEV_W-1:0] ad_gev;
+  input wire [NUM_PORTS-1:0] ad_overrun_ev;
   input wire ad_drop_valid;
   input wire [KP_QID_W-1:0] ad_drop_qid;
   input wire [1:0] ad_drop_reason;
@@ -428,6 +430,7 @@ module kp_csr_pm (
       .ad_ev(ad_ev),
       .pf_ev(pf_ev),
       .ad_gev(ad_gev),
+      .ad_overrun_ev(ad_overrun_ev),
       .sc_ev_host_pkt(sc_ev_host_pkt),
       .bf_ev_ecc_corr(bf_ev_ecc_corr),
       .bf_ev_ecc_uncorr(bf_ev_ecc_uncorr),

@@ -6,6 +6,7 @@ module kp_csr_stats (
     ad_ev,
     pf_ev,
     ad_gev,
+    ad_overrun_ev,
     sc_ev_host_pkt,
     bf_ev_ecc_corr,
     bf_ev_ecc_uncorr,
@@ -34,6 +35,7 @@ module kp_csr_stats (
   input wire [NUM_PORTS*KP_AD_EV_W-1:0] ad_ev;
   input wire [NUM_PORTS*KP_PF_EV_W-1:0] pf_ev;
   input wire [KP_AD_GEV_W-1:0] ad_gev;
+  input wire [NUM_PORTS-1:0] ad_overrun_ev;
   input wire sc_ev_host_pkt;
   input wire bf_ev_ecc_corr;
   input wire bf_ev_ecc_uncorr;
@@ -52,6 +54,7 @@ module kp_csr_stats (
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port_events
       assign port_inc[p*KP_PS_COUNT+:KP_PS_COUNT] = {
+        ad_overrun_ev[p],
         ig_ev[p*KP_IG_EV_W+KP_IG_EV_OVERFLOW],
         pf_ev[p*KP_PF_EV_W+:KP_PF_EV_W],
         ad_ev[p*KP_AD_EV_W+:KP_AD_EV_W],

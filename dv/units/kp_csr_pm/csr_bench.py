@@ -13,8 +13,8 @@ from csr_map import PRIOS
 CLOCK_PERIOD_PS = 3000
 RESP_OKAY = 0
 RESP_SLVERR = 2
-EVENT_INPUTS = ("ig_ev", "ic_ev", "ad_ev", "pf_ev")
-PORT_EVENT_WIDTHS = {"ig_ev": 6, "ic_ev": 3, "ad_ev": 6, "pf_ev": 2}
+EVENT_INPUTS = ("ig_ev", "ic_ev", "ad_ev", "pf_ev", "ad_overrun_ev")
+PORT_EVENT_WIDTHS = {"ig_ev": 6, "ic_ev": 3, "ad_ev": 6, "pf_ev": 2, "ad_overrun_ev": 1}
 
 
 class QpModel:

@@ -25,9 +25,11 @@ QP_DATA_HI = 0x068
 QP_CMD = 0x06C
 TIME_US = 0x070
 GLOBAL_COUNTERS = 10
-PORT_COUNTERS = 17
-# counter index of each event bit; the ingress overflow event, last in its group, is counter 16
-EVENT_INDEX = {"ig_ev": (0, 1, 2, 3, 4, 16), "ic_ev": (5, 6, 7), "ad_ev": tuple(range(8, 14)), "pf_ev": (14, 15)}
+PORT_COUNTERS = 18
+# counter index of each event bit; the ingress overflow event, last in its group, is counter 16, and the
+# admission overrun event counter 17
+EVENT_INDEX = {"ig_ev": (0, 1, 2, 3, 4, 16), "ic_ev": (5, 6, 7), "ad_ev": tuple(range(8, 14)), "pf_ev": (14, 15),
+               "ad_overrun_ev": (17,)}
 REASONS = 4
 
 
@@ -222,6 +224,30 @@ async def counters_count_their_events(dut):
             expected_port[port][index] += 1
     del dut_events
     await check_all_counters(bench, expected_port, expected_global)
+
+
+@cocotb.test()
+async def overrun_counted_by_port(dut):
+    """Overrun drops of two ports land in their own DROP_OVERRUN and add up to the global one."""
+    bench = await start(dut)
+    expected_port = [[0] * PORT_COUNTERS for _ in range(bench.num_ports)]
+    expected_global = [0] * GLOBAL_COUNTERS
+    first, last = 0, bench.num_ports - 1
+    # in KP1 both are port 0
+    for count, port in ((5, first), (3, last)):
+        for _ in range(count):
+            await FallingEdge(dut.clk)
+            dut.ad_overrun_ev.value = 1 << port
+            dut.ad_gev.value = 1 << 4
+            await FallingEdge(dut.clk)
+            dut.ad_overrun_ev.value = 0
+            dut.ad_gev.value = 0
+        expected_port[port][17] += count
+        expected_global[9] += count
+    await check_all_counters(bench, expected_port, expected_global)
+    by_port = [await bench.read64(port_counter_addr(port, 17)) for port in range(bench.num_ports)]
+    total = await bench.read64(global_counter_addr(9))
+    assert sum(by_port) == total == 8, f"DROP_OVERRUN by port {by_port}, global {total}"
 
 
 @cocotb.test()

@@ -70,10 +70,12 @@ class AdmissionBench:
         self.dut_decisions = []
         self.dut_drops = []
         self.dut_events = []
+        self.dut_overruns = [0] * self.ports
+        self.dut_overrun_total = 0
         self.check_internal = False
         self.stats = dict(hdr=0, admit=0, mark=0, cnp=0, cnp_drop=0, underflow=0, unknown=0,
                           gen_mismatch=0, unch_mismatch=0, hdrm=0, drops=[0, 0, 0, 0], reads=0,
-                          overrun=0, reserved=0)
+                          overrun=0, reserved=0, overrun_port=[0] * self.ports)
 
     # setup
     async def start(self, clock=True):
@@ -270,6 +272,7 @@ class AdmissionBench:
         hdr_go = int(qpctx.qc_grant_hdr.value)
         sweep_go = int(qpctx.qc_grant_sweep.value)
         overrun = int(qpctx.qc_overrun.value)
+        overrun_port = None
         if self.driven_he is not None:
             slot = dict(dec=None)
             self.dec_slots.append(slot)
@@ -279,6 +282,8 @@ class AdmissionBench:
                     self.error('overrun drop with room in the header queue')
                 slot['dec'] = pack(DEC, dict(port=self.driven_he['port']))
                 self.stats['overrun'] += 1
+                self.stats['overrun_port'][self.driven_he['port']] += 1
+                overrun_port = self.driven_he['port']
             else:
                 if full and not hdr_go:
                     self.error('a header event entered a full queue')
@@ -373,7 +378,9 @@ class AdmissionBench:
         nxt = dict(pools=(list(model.fu), list(model.su), list(model.hu), list(model.hpu), model.st),
                    occ=list(model.occ), hdrm_nz=[int(h != 0) for h in model.hu], ct=model.ct,
                    gev=[0] * 4 + [self.overrun_now], ev=[[0] * 6 for _ in range(self.ports)], dec=None, rsp=None,
-                   enq=None, drop=None, lossless_int=0)
+                   enq=None, drop=None, lossless_int=0, oev=[0] * self.ports)
+        if overrun_port is not None:
+            nxt['oev'][overrun_port] = 1
         if op2 is not None:
             nxt['gev'] = list(op2.result['gev']) + [self.overrun_now]
             if op2.kind == 'hdr':
@@ -424,6 +431,11 @@ class AdmissionBench:
             self.dut_events.append(ev)
         if ev != exp['ev']:
             self.error(f'ad_ev {ev}, expected {exp["ev"]}')
+        oev = field_list(int(dut.ad_overrun_ev.value), 1, self.ports)
+        self.dut_overruns = [count + bit for count, bit in zip(self.dut_overruns, oev)]
+        self.dut_overrun_total += gev[4]
+        if oev != exp['oev']:
+            self.error(f'ad_overrun_ev {oev}, expected {exp["oev"]}')
         # decisions follow the arrival order, with an overrun drop in its place
         dec_valid = int(dut.ad_dec_valid.value)
         if dec_valid:

@@ -322,6 +322,39 @@ async def header_every_cycle(dut):
         raise CheckError(f'header events lost: {s}')
 
 
+class TwoPortFlood(Flood):
+    """The flood with header events of the first or last port, drawn at random."""
+
+    def __call__(self, bench):
+        super().__call__(bench)
+        if bench.he_queue:
+            bench.he_queue[-1]['port'] = bench.rng.randrange(2) * (bench.ports - 1)
+
+
+@cocotb.test()
+async def overrun_counted_by_port(dut):
+    """Overrun drops from two ports are charged to their own port and add up to the global event."""
+    ports = ports_of(dut)
+    bench = AdmissionBench(dut, Config(ports=ports, shared_pool=20000), SEED + 8, max_cycles=20000)
+    await bench.start()
+    qpn = (2 << 12) | 13
+    await install(bench, 13, 2)
+    await bench.run(3000, driver=TwoPortFlood(bench, qpn))
+    await bench.drain()
+    expected = bench.stats['overrun_port']
+    dut._log.info(f'overrun drops by port {bench.dut_overruns}, expected {expected}, '
+                  f'global {bench.dut_overrun_total}')
+    # in KP1 both halves of the flood are port 0
+    used = sorted({0, ports - 1})
+    if any(expected[port] == 0 for port in used):
+        raise CheckError(f'the flood overran no header event of some port: {expected}')
+    if bench.dut_overruns != expected:
+        raise CheckError(f'overrun events by port {bench.dut_overruns}, expected {expected}')
+    if sum(bench.dut_overruns) != bench.dut_overrun_total or bench.dut_overrun_total != bench.stats['overrun']:
+        raise CheckError(f'overrun events by port {bench.dut_overruns}, global {bench.dut_overrun_total}, '
+                         f'{bench.stats["overrun"]} drops')
+
+
 @cocotb.test()
 async def line_rate_never_overruns(dut):
     """A header event every second cycle never fills the queue, whatever waits."""
