@@ -126,7 +126,7 @@ class PortsEnv(DrivenEnv):
     async def check_counters(self):
         # DROP_OVERRUN has a test of its own, so that these runs are judged without it
         for name, addr in self.model.counter_addrs():
-            if name == "DROP_OVERRUN":
+            if name.split(".")[-1] == "DROP_OVERRUN":
                 continue
             seen = await self.read64(addr)
             expected = self.model.counter(addr)

@@ -15,7 +15,7 @@ QPNS = (0x000C01, 0x010C02, 0x000C03, 0x020C04)
 
 # per-port counters of frames that never reach the host
 PORT_DROPS = ("DROP_RUNT", "DROP_FCS", "DROP_OVERSIZE", "DISCARD_SYNC", "DROP_IPCSUM", "DROP_ICRC", "DROP_LENGTH",
-              "DROP_UNKNOWN_QP", "DROP_OVERFLOW")
+              "DROP_UNKNOWN_QP", "DROP_OVERFLOW", "DROP_OVERRUN")
 
 # every residue modulo 64 over the whole range, then the edges
 SWEEP_LENGTHS = list(range(64, 9217, 65)) + [64, 65, 127, 128, 129, 9215, 9216]
@@ -342,7 +342,7 @@ class RateEnv(DrivenEnv):
         drop counters.
 
         A frame the model forwards can only be lost to a full cell queue of its port (DROP_OVERFLOW) or a full
-        admission queue (DROP_OVERRUN, which names no port). A frame the model drops at admission and the block
+        admission queue (DROP_OVERRUN of its port, whose sum over the ports is the global DROP_OVERRUN). A frame the model drops at admission and the block
         drops in either queue is counted there instead of under the model's reason. A frame that its cell
         queue dropped whole never reached admission, while one that was ended later was admitted first and
         keeps its count in ADMIT.
@@ -351,6 +351,7 @@ class RateEnv(DrivenEnv):
         for outcome in self.lost:
             lost[outcome.meta.port] += 1
         overflow_total = 0
+        overrun_total = 0
         per_port = []
         for port in range(self.num_ports):
             offered = sum(1 for record in self.driver.ports[port].sent if record.outcome is not None)
@@ -364,17 +365,21 @@ class RateEnv(DrivenEnv):
             model_admitted = self.model.port_stats[port]["ADMIT"]
             overflow = counted["DROP_OVERFLOW"]
             overflow_total += overflow
+            overrun_total += counted["DROP_OVERRUN"]
             ended = admitted - model_admitted
             per_port.append({"offered": offered, "delivered": delivered, "lost": lost[port],
-                             "DROP_OVERFLOW": overflow, "admitted then ended": ended})
+                             "DROP_OVERFLOW": overflow, "DROP_OVERRUN": counted["DROP_OVERRUN"],
+                             "admitted then ended": ended})
             if not 0 <= ended <= overflow:
                 self.error(f"port {port}: ADMIT {admitted}, {model_admitted} delivered by the model's count, "
                            f"with {overflow} frames in DROP_OVERFLOW")
             if port in lossless_ports and lost[port]:
                 self.error(f"port {port}: {lost[port]} frames lost on a port within its rate")
-            if seen["DROP_OVERRUN"] == 0 and offered != delivered + sum(counted.values()):
+            if offered != delivered + sum(counted.values()):
                 self.error(f"port {port}: {offered} frames offered, {delivered} delivered and "
                            f"{sum(counted.values())} counted as dropped {counted}")
+        if overrun_total != seen["DROP_OVERRUN"]:
+            self.error(f"per-port DROP_OVERRUN add up to {overrun_total}, global DROP_OVERRUN {seen['DROP_OVERRUN']}")
         taken = 0
         for reason in regs.DROP_REASONS:
             if seen[reason] > model[reason]:

@@ -19,6 +19,11 @@ DEQUEUE_AHEAD = 2
 STATUS_FIELDS = 0x00FFFF03
 
 
+def overrun_addrs(num_ports):
+    """The global DROP_OVERRUN and that of every port."""
+    return [OVERRUN] + [regs.port_stat(port, "DROP_OVERRUN") for port in range(num_ports)]
+
+
 def field_masks(num_ports):
     """Writable bits of every RW register, by address."""
     masks = dict(regs.WRITE_MASKS)
@@ -80,8 +85,9 @@ async def register_table(dut):
 
         # reset values; DROP_OVERRUN has a test of its own
         reset = regs.reset_values(ports)
-        for addr in (OVERRUN, OVERRUN + 4):
+        for addr in overrun_addrs(ports):
             reset.pop(addr)
+            reset.pop(addr + 4)
         for addr, value in sorted(reset.items()):
             seen = await env.read(addr)
             if seen != value:
@@ -104,7 +110,7 @@ async def register_table(dut):
                 env.error(f"write to unmapped 0x{addr:04x}: response {resp}")
 
         # read-only registers and every counter word ignore writes with OKAY
-        counters = [addr for addr in counter_addrs(ports) if addr != OVERRUN]
+        counters = [addr for addr in counter_addrs(ports) if addr not in overrun_addrs(ports)]
         for addr in list(READ_ONLY) + [word for addr in counters for word in (addr, addr + 4)]:
             before = await env.read(addr)
             resp = await env.write_resp(addr, 0x5A5A5A5A)
@@ -290,13 +296,14 @@ async def register_effects(dut):
 
 @cocotb.test()
 async def drop_overrun_counter(dut):
-    """DROP_OVERRUN reads zero from reset, ignores writes, and stays zero under line-rate headers on every port."""
+    """DROP_OVERRUN, global and per port, reads zero from reset, ignores writes, and stays zero under line-rate
+    headers on every port."""
     env = PortsEnv(dut, seed=563)
     ports = env.num_ports
 
     async def body():
         await env.bring_up(qpns=QPNS[:ports])
-        for addr in (OVERRUN, OVERRUN + 4):
+        for addr in [word for counter in overrun_addrs(ports) for word in (counter, counter + 4)]:
             value, resp = await env.read_resp(addr)
             if resp != RESP_OKAY or value:
                 env.error(f"DROP_OVERRUN word 0x{addr:04x} after reset: 0x{value:08x}, response {resp}")
@@ -307,9 +314,10 @@ async def drop_overrun_counter(dut):
             for port in range(ports):
                 env.queue_frame(packets.roce_sized(QPNS[port], 60, psn=index), port)
         await env.wait_idle()
-        value, resp = await env.read_resp(OVERRUN)
-        if resp != RESP_OKAY or value:
-            env.error(f"DROP_OVERRUN {value} (response {resp}) after minimum frames at line rate")
+        for addr in overrun_addrs(ports):
+            value, resp = await env.read_resp(addr)
+            if resp != RESP_OKAY or value:
+                env.error(f"DROP_OVERRUN at 0x{addr:04x}: {value} (response {resp}) after minimum frames at line rate")
         await env.finish_ports(qpns=QPNS[:ports])
 
     await watchdog(body(), 1000000)
@@ -352,7 +360,7 @@ async def counter_read_within_16_cycles(dut):
         latencies = []
         monitor = cocotb.start_soon(read_latency(env, latencies))
         for addr in counter_addrs(ports):
-            if addr == OVERRUN:
+            if addr in overrun_addrs(ports):
                 continue
             await env.read(addr)
             await env.read(addr + 4)
