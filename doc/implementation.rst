@@ -79,6 +79,26 @@ The ``fakeram7_2048x39`` and ``fakeregfile_128x64`` macros take most of the
 area. Setup counts as met only where the estimate and the fan-out figure both
 meet the clock, and every run meets both.
 
+The table above was measured before the ingress cell queues, the per-port
+overrun counter, the start-from-X fixes and the timing exception on ``qactive``
+were merged. The builds of the merged design, synthesized by ``make
+synth-kp1`` and ``make synth-kp4`` (through ``make cg-tables``), give the
+figures below. The admission pipeline was not synthesized alone again.
+
+=====  =======  =========  ===========  ========  =========  ========  ========
+Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
+                                        (ps)      (ps)       WNS (ps)  TNS (ps)
+=====  =======  =========  ===========  ========  =========  ========  ========
+KP1    153,025  46,098     574,640      32        810        276       0
+KP4    254,553  76,004     601,799      118       633        -27       -65
+=====  =======  =========  ===========  ========  =========  ========  ========
+
+KP4 misses by the fan-out figure on three endpoints, from the release count of
+a queue (``u_admission.u_admit.ad_rel_count_q``) into the shared key of stage
+2 (``ad_key_pre_s2``). The worst endpoint of the admission unit met the clock
+by 192 ps in the run of the table above, so this is one of the paths that move
+by up to 200 ps between runs. It is a known issue.
+
 Paths within about 200 ps of the clock moved by up to that much between runs
 on nearly the same RTL. While the free lists were changed, the worst
 ``kp_link`` path of KP1 by the fan-out figure was between -161 ps and 350 ps
