@@ -26,11 +26,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The 160 single-port macros and 44 register files hold over 95% of the cell
 # area, so the core is sized for them, with room for the channels in front of
 # their pins.
-export CORE_UTILIZATION ?= 55
+export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY ?= 0.60
+
+# Every macro pin is on M4 at one edge, between the macro's own M4 supply
+# bars. Channels of 2 um left the router landing vias on the pins and
+# running into those bars, so the channels are widened to 6 um. Rows and the
+# supply straps keep the same distance, which leaves the channels to the
+# wires into the pins.
+export MACRO_PLACE_HALO = 6 2
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 2
 
 # Recovery and removal checks are left out until the reset tree is built,
 # because the reset net leaves synthesis unbuffered with a fan-out of tens of
