@@ -31,11 +31,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Every macro pin is on M4 at one edge, between the macro's own M4 supply
-# bars. Channels of 2 um left the router landing vias on the pins and
-# running into those bars, so the channels are widened to 6 um. Rows and the
-# supply straps keep the same distance, which leaves the channels to the
-# wires into the pins.
+# Every macro pin is on M4 at one edge, so the halo is a channel of 6 um in
+# front of the pins. Rows and supply straps keep the same distance, which
+# leaves the channels to the wires into the pins. The router still ends
+# wires past the edge of the register-file pins that lie beside the macro's
+# own M4 supply bars, and those fail spacing in channels of 2 and 6 um alike.
 export MACRO_PLACE_HALO = 6 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
