@@ -457,16 +457,21 @@ Setting                     Value                           Reason
 ``ADDITIONAL_LEFS``,        ``fakeram7_2048x39``,           The macros of the RAM wrappers
 ``ADDITIONAL_LIBS``         ``fakeregfile_128x64``
 ``GDS_ALLOW_EMPTY``         ``fake.*``                      The macros have no layout
-``CORE_UTILIZATION``        55, aspect ratio 1              The macros hold over 95% of
-                                                            the cell area
-``MACRO_PLACE_HALO``        2 2                             Channels for the pins on the
-                                                            macros' left edges
+``CORE_UTILIZATION``        50, aspect ratio 1              The macros hold over 95% of
+                                                            the cell area and need room
+                                                            for their channels
+``MACRO_PLACE_HALO``        6 2                             A channel of 6 um in front of
+                                                            the pins, which sit on one
+                                                            edge of each macro
+``MACRO_ROWS_HALO_X``,      6, 2                            Rows and supply straps are
+``MACRO_ROWS_HALO_Y``                                       kept out of the pin channels
 ``PLACE_DENSITY``           0.60                            The platform's value
 ==========================  ==============================  ===============================
 
-The macros are placed by the flow's macro placer. The reset net leaves
-synthesis unbuffered, with a fan-out in the tens of thousands, so the
-recovery and removal checks are turned off for the floorplan and global
+The macros are placed by the flow's macro placer, which gives each macro its
+halo on the pin side only and sets the other sides 0.135 um apart. The reset
+net leaves synthesis unbuffered, with a fan-out in the tens of thousands, so
+the recovery and removal checks are turned off for the floorplan and global
 placement (``syn/pnr_data_pins.tcl``) and on again before the reset tree is
 built (``syn/pnr_all_pins.tcl``). Every stage after that, and the sign-off
 figures, time them.
@@ -482,43 +487,72 @@ exception of the SDC has its reason in a comment.
 Results
 -------
 
-KP1 was laid out whole with ``make pnr-kp1`` from the RTL of commit
-``bb9759c`` and the SDC of this branch, on an 8-core machine that other jobs
-kept loaded (load average 30 to 37), with ``NUM_CORES`` at 4. Its netlist has
-146,738 cells and 573,540 um2 (``make synth-kp1``, layout estimate 129 ps), of
-which the 160 ``fakeram7_2048x39`` and 44 ``fakeregfile_128x64`` macros take
-554,276 um2. The core is 1,030 um square.
+KP1 was laid out whole twice with ``make pnr-kp1``, on an 8-core machine that
+other jobs shared, with ``NUM_CORES`` at 4. Neither run passes. The second
+run, with the settings above, took the RTL of commit ``dde1e47``, whose
+netlist has 152,347 cells and 574,572 um2 (``make synth-kp1``, layout estimate
+116 ps), of which the 160 ``fakeram7_2048x39`` and 44 ``fakeregfile_128x64``
+macros take 554,276 um2. The die is 1,081 um square, and the core of 1,159,761
+um2 is 50% full at the floorplan and 51% after the clock tree. The run took 46
+min 21 s, at a load average of 5 to 23.
 
-The run did not finish. Detailed routing stopped with 5,059 violations and
-nets left open, so the flow ended there and ``make pnr-kp1`` fails, and no
-sign-off figure of KP1 is given. The stages before it gave the following
-figures, from the flow's own reports, with both corners taken together. They
-are estimates, not the extracted sign-off timing.
+The flow's own reports give the figures below, with both corners taken
+together. They are estimates, not the extracted sign-off timing, which the
+flow never reached.
 
 =======================  ===========  ===========  ===========  ============
 Stage                    Wall time    Setup WNS    Hold WNS     Setup TNS
                                       (ps)         (ps)         (ps)
 =======================  ===========  ===========  ===========  ============
-Floorplan and macros     2 min 52 s   711          -3.07        0
-Placement                11 min 42 s  -1,623       3.17         -171,055
-Clock tree and repair    17 min 54 s  1.84         13.88        0
-Global route and repair  6 min 2 s    337.59       16.83        0
+Floorplan and macros     1 min 2 s    716          -3.07        0
+Placement                7 min 1 s    -2,600.85    0.87         -283,577
+Clock tree and repair    14 min 43 s  -514.53      0.04         -12,469
+Global route and repair  3 min 43 s   37.48        -0.07        0
 =======================  ===========  ===========  ===========  ============
 
 The floorplan and placement figures are before any timing repair with
 propagated clocks, and the floorplan's leaves out the reset recovery checks.
-Detailed routing started with 22,238 violations, fell to 1,709 after nine
-iterations and ended at 5,059 after its last round (36 min 49 s), when the
-router judged that the count no longer fell and stopped. Of these, 4,660 are
-on M4, the layer of the macro pins (metal spacing 2,180, end of line 832,
-shorts 688, end-of-line keep-out 666, corner spacing 291), and 21 are opens.
-The router names places where pins or wires are hemmed in by obstructions or
-supply wires. Wider channels at the macro pins than the 2 um halo were not
-tried.
+Hold TNS after global routing is -0.07 ps, and 0 at the other stages. After
+the clock tree, the worst path started at the bank sleep register
+``u_buf.u_sleep.bf_sleep_q[5]`` and ended at the address pin of the macro
+``u_buf.g_bank[1].u_ram.g_macro.g_tile[14].u_macro``. The repair after global
+routing closed it.
 
-KP4 was laid out whole in the same way at the same time, with ``NUM_CORES``
-at 2. Its netlist has 239,084 cells and 590,419 um2, with the same macros. It
-was in detailed routing when these figures were read, and did not finish.
+Detailed routing started with 23,355 violations, fell to 2,450 after nine
+iterations and ended at 6,399 after its last round (18 min 59 s), when the
+router judged that the count no longer fell. So the flow stopped there, with
+no final report, and ``make pnr-kp1`` fails. The router counts 5,855 on M4
+(metal spacing 2,788, shorts 990, end-of-line keep-out 939, end of line 765,
+corner spacing 365, opens 8) and 35 opens on all layers. Of the 6,399 in its
+report, 6,341 lie at the 44 register-file macros and none at a
+``fakeram7_2048x39``.
+
+The register file has 210 pins on one edge at a pitch of 0.144 um. Its own M4
+supply bars, 0.096 um wide every 0.384 um, begin 0.048 um inside that edge,
+so about half of the pins lie within the 0.04 um end-of-line window of a bar.
+The router ends the wire on such a pin 0.025 to 0.034 um inside the edge,
+closer to the bar than the 0.024 um that the rule asks for. Of the 5,845 M4
+faults at the register files, 5,682 are at such pins. The first run had the
+same faults with channels of 2 um, and the second with channels of 6 um, so
+the room in front of the pins is not the cause. Layout settings that keep the
+router's vias off these pins, or register-file arrays built from other cells,
+were not tried.
+
+The first run took the RTL of commit ``bb9759c`` (146,738 cells and
+573,540 um2) in a core 1,030 um square at 55%, with a halo of 2 um, at a load
+average of 30 to 37. It passed the clock tree (setup 1.84 ps, hold 13.88 ps)
+and global routing (setup 337.59 ps, hold 16.83 ps), and detailed routing
+ended with 5,059 violations, of which 4,660 on M4, and 21 opens. A run before
+it was stopped in the clock tree's repair, which had left the output
+``qactive`` at -663 ps. It is driven without a clock from the port inputs and
+the busy flags of every unit, so its path crosses the die, and the SDC now
+leaves it untimed, with its reason (Constraints). That change also moved the
+synthesis results, which the table under Results above gives from before it.
+
+KP4 was laid out whole twice with ``make pnr-kp4``. The first run took the
+RTL of the first KP1 run, with ``NUM_CORES`` at 2 and the settings of that
+run. Its netlist had 239,084 cells and 590,419 um2. It reached detailed
+routing and did not finish.
 
 =======================  ===========  ===========  ===========  ============
 Stage                    Wall time    Setup WNS    Hold WNS     Setup TNS
@@ -530,23 +564,26 @@ Clock tree and repair    30 min 35 s  -824         2.32         -21,201
 Global route and repair  8 min 25 s   204.00       0.57         0
 =======================  ===========  ===========  ===========  ============
 
-After the clock tree, the worst KP4 path started at the bank sleep register
-``u_buf.u_sleep.bf_sleep_q[5]`` and ended at the address pin of the macro
-``u_buf.g_bank[2].u_ram.g_macro.g_tile[6].u_macro``, with the launching
-register's clock 1,151 ps after the source. The repair after global routing
-closed it.
+The second KP4 run, with the settings above and ``NUM_CORES`` at 4, took the
+RTL of commit ``dde1e47``. Its netlist has 253,352 cells and 601,663 um2
+(``make synth-kp4``, layout estimate 32 ps), with the same macros. The die is
+1,106 um square, and the core of 1,214,415 um2 is 50% full at the floorplan
+and 51% after the clock tree. It ran at the same time as the second KP1 run.
 
-A first run of KP1 was stopped by hand in the clock tree's repair, which had
-left one failing endpoint, the output ``qactive``, at -663 ps. It is driven
-without a clock from the port inputs and the busy flags of every unit, so its
-path crosses the die. The SDC now leaves it untimed, with its reason
-(Constraints), and the run above is the second.
+=======================  ===========  ===========  ===========  ============
+Stage                    Wall time    Setup WNS    Hold WNS     Setup TNS
+                                      (ps)         (ps)         (ps)
+=======================  ===========  ===========  ===========  ============
+Floorplan and macros     48 s         661          -2.16        0
+Placement                8 min 11 s   -1,910.56    5.83         -187,891
+Clock tree and repair    10 min 39 s  22.44        0.00         0
+Global route and repair  4 min 57 s   -365.09      2.47         -680.44
+=======================  ===========  ===========  ===========  ============
 
-The SDC change also moved the synthesis results, which the table under
-Results above gives from before it. The netlists that were laid out have
-146,738 cells (KP1) and 239,084 cells (KP4), and fan-out setup slacks of
-106 ps (KP1) and -294 ps (KP4, in the floor split of ``u_admit``), with the
-same RTL.
+After global routing two endpoints fail setup. The worst path runs from
+``u_buf.u_out.bf_code_s2[565]`` to ``u_buf.u_out.bf_uncorr_s3``, the
+uncorrectable-error flag of the read check in ``kp_buf``, and the repair
+after global routing left it at -370.89 ps. It must be fixed in the RTL. KP4_ROUTE
 
 Coverage
 ========
