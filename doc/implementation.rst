@@ -528,15 +528,17 @@ report, 6,341 lie at the 44 register-file macros and none at a
 ``fakeram7_2048x39``.
 
 The register file has 210 pins on one edge at a pitch of 0.144 um. Its own M4
-supply bars, 0.096 um wide every 0.384 um, begin 0.048 um inside that edge,
-so about half of the pins lie within the 0.04 um end-of-line window of a bar.
-The router ends the wire on such a pin 0.025 to 0.034 um inside the edge,
-closer to the bar than the 0.024 um that the rule asks for. Of the 5,845 M4
-faults at the register files, 5,682 are at such pins. The first run had the
-same faults with channels of 2 um, and the second with channels of 6 um, so
-the room in front of the pins is not the cause. Layout settings that keep the
-router's vias off these pins, or register-file arrays built from other cells,
-were not tried.
+supply bars, 0.096 um wide every 0.384 um, begin 0.048 um inside that edge, so
+about half of the pins lie within the 0.04 um end-of-line window of a bar. The
+pin ends 0.024 um inside the edge, but the router runs the wire on such a pin
+further in, from 0.025 um up to the obstruction at 0.1 um, so it comes closer
+to the bar than the 0.024 um that the rule asks for, or runs into it (the
+shorts). Of the 5,845 M4 faults at the register files, 5,682 are at such pins.
+The first run had the same faults, 5,016 of its 5,059 at the register files,
+with channels of 2 um, and the second with channels of 6 um, so the room in
+front of the pins is not the cause. Layout settings that keep the router's
+vias off these pins, or register-file arrays built from other cells, were not
+tried.
 
 The first run took the RTL of commit ``bb9759c`` (146,738 cells and
 573,540 um2) in a core 1,030 um square at 55%, with a halo of 2 um, at a load
