@@ -568,9 +568,10 @@ Global route and repair  8 min 25 s   204.00       0.57         0
 
 The second KP4 run, with the settings above and ``NUM_CORES`` at 4, took the
 RTL of commit ``dde1e47``. Its netlist has 253,352 cells and 601,663 um2
-(``make synth-kp4``, layout estimate 32 ps), with the same macros. The die is
-1,106 um square, and the core of 1,214,415 um2 is 50% full at the floorplan
-and 51% after the clock tree. It ran at the same time as the second KP1 run.
+(``make synth-kp4``, layout estimate 32 ps), with 160 ``fakeram7_2048x39`` and
+80 ``fakeregfile_128x64`` macros. The die is 1,106 um square, and the core of
+1,214,415 um2 is 50% full at the floorplan and 51% after the clock tree. It
+ran at the same time as the second KP1 run.
 
 =======================  ===========  ===========  ===========  ============
 Stage                    Wall time    Setup WNS    Hold WNS     Setup TNS
@@ -584,8 +585,14 @@ Global route and repair  4 min 57 s   -365.09      2.47         -680.44
 
 After global routing two endpoints fail setup. The worst path runs from
 ``u_buf.u_out.bf_code_s2[565]`` to ``u_buf.u_out.bf_uncorr_s3``, the
-uncorrectable-error flag of the read check in ``kp_buf``, and the repair
-after global routing left it at -370.89 ps. It must be fixed in the RTL. KP4_ROUTE
+uncorrectable-error flag of the read check in ``kp_buf``, and the repair after
+global routing left it at -370.89 ps. It must be fixed in the RTL.
+
+Detailed routing of KP4 started with 33,713 violations, fell to 2,208 after
+nine iterations and ended at 6,952 after its last round (17 min 56 s), with 52
+opens, so the flow stopped there and ``make pnr-kp4`` fails. Of the 6,952,
+6,880 lie at the 80 register-file macros, the same fault as in KP1. The run
+took 43 min 37 s.
 
 Coverage
 ========
