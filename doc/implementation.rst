@@ -339,7 +339,7 @@ KP4    equivalent            19,021           3,280 s    ``make eqcheck-kp4``
 =====  ====================  ===============  =========  ======================
 
 These runs were made on the RTL of commit ae7a8bc, before the fixes of the
-start from X (``doc/design_review.rst``, D-9 to D-11), and were not run again
+start from X (``doc/design_review.rst``, D-14 to D-16), and were not run again
 after them. Both ended with exit 0. The compare points are the output bits
 (1,333 in KP1 and 1,345 in KP4), the register inputs that the checker compares
 directly (1,080 and 2,772) and the 14,904 pins of the 204 macros of each build
