@@ -202,7 +202,7 @@ Faults found in the RTL
 =======================
 
 The RTL was also read against the specification, and the top-level tests were
-followed cell by cell where they failed. Rows D-9 to D-11 come from the
+followed cell by cell where they failed. Rows D-14 to D-16 come from the
 sign-off runs from an unknown start, traced in the RTL started from X. These
 faults were found and fixed, except where the last column says otherwise.
 
