@@ -48,19 +48,6 @@ async def port_disabled_after_admission(dut):
     await watchdog(body(), 300000)
 
 
-def set_ip_length(frame, l3off, delta):
-    data = bytearray(frame)
-    total = int.from_bytes(data[l3off + 2:l3off + 4], "big") + delta
-    data[l3off + 2:l3off + 4] = total.to_bytes(2, "big")
-    data[l3off + 10:l3off + 12] = b"\x00\x00"
-    header = bytes(data[l3off:l3off + 20])
-    checksum = sum((header[i] << 8) | header[i + 1] for i in range(0, 20, 2))
-    while checksum >> 16:
-        checksum = (checksum & 0xFFFF) + (checksum >> 16)
-    data[l3off + 10:l3off + 12] = (~checksum & 0xFFFF).to_bytes(2, "big")
-    return bytes(data)
-
-
 @cocotb.test()
 async def lossless_verdicts_and_outcomes(dut):
     """Every failed check, an unknown QP, floor and shared admissions under each ALPHA sign, on lossless queues."""
@@ -92,8 +79,8 @@ async def lossless_verdicts_and_outcomes(dut):
             lambda prio: env.send(tagged(prio, 2000, 3, bad_icrc=True)),
             lambda prio: env.send(packets.corrupt_ipv4_checksum(tagged(prio, 300, 4), 18)),
             lambda prio: env.send(packets.corrupt_ipv4_checksum(packets.udp_sized(300), 14)),
-            lambda prio: env.send(set_ip_length(tagged(prio, 300, 5), 18, 2)),
-            lambda prio: env.send(set_ip_length(packets.udp_sized(300), 14, -3)),
+            lambda prio: env.send(packets.set_ip_length(tagged(prio, 300, 5), 18, 2)),
+            lambda prio: env.send(packets.set_ip_length(packets.udp_sized(300), 14, -3)),
             lambda prio: env.send(packets.roce_sized(unknown, 300, psn=6, tags=((packets.TPID_CTAG, prio, 7),))),
         ]
         for prio in (0, 3):
@@ -138,7 +125,7 @@ async def failed_frames_marked_and_notified(dut):
         records = []
         for qpn, ecn, options, fcs_error in cases:
             records.append(await env.send(packets.roce_sized(qpn, 600, psn=2, ecn=ecn, **options), fcs_error=fcs_error))
-        await env.send(set_ip_length(packets.roce_sized(qpns[6], 600, psn=3, ecn=1), 14, 2))
+        await env.send(packets.set_ip_length(packets.roce_sized(qpns[6], 600, psn=3, ecn=1), 14, 2))
         await env.wait_mac()
         requests = [record.outcome.cnp for record in records]
         marks = [record.outcome.meta.mark for record in records]
@@ -158,11 +145,11 @@ async def first_failing_check_counts(dut):
     async def body():
         await env.bring_up(qpns=(QPN,), port_regs={regs.P_MAX_FRAME: 2000})
         good = packets.roce_sized(QPN, 600, psn=1)
-        both = packets.corrupt_ipv4_checksum(set_ip_length(packets.roce_sized(QPN, 600, psn=2, bad_icrc=True), 14, 4), 14)
+        both = packets.corrupt_ipv4_checksum(packets.set_ip_length(packets.roce_sized(QPN, 600, psn=2, bad_icrc=True), 14, 4), 14)
         cases = [
             (packets.roce_sized(QPN, 2500, psn=3, bad_icrc=True), True, "oversize"),
             (packets.roce_sized(QPN, 2500, psn=4), True, "oversize"),
-            (set_ip_length(packets.roce_sized(QPN, 600, psn=5, bad_icrc=True), 14, 4), True, "fcs"),
+            (packets.set_ip_length(packets.roce_sized(QPN, 600, psn=5, bad_icrc=True), 14, 4), True, "fcs"),
             (both, False, "length"),
             (packets.corrupt_ipv4_checksum(packets.roce_sized(QPN, 600, psn=6, bad_icrc=True), 14), False, "ipcsum"),
             (bytes(packets.udp_sized(60))[:50] + bytes(4), True, "runt"),

@@ -9,19 +9,6 @@ UNKNOWN = 0x00C302
 OTHER_TAG = 0x01C301
 
 
-def set_ip_length(frame, l3off, delta):
-    data = bytearray(frame)
-    total = int.from_bytes(data[l3off + 2:l3off + 4], "big") + delta
-    data[l3off + 2:l3off + 4] = total.to_bytes(2, "big")
-    data[l3off + 10:l3off + 12] = b"\x00\x00"
-    header = bytes(data[l3off:l3off + 20])
-    checksum = sum((header[i] << 8) | header[i + 1] for i in range(0, 20, 2))
-    while checksum >> 16:
-        checksum = (checksum & 0xFFFF) + (checksum >> 16)
-    data[l3off + 10:l3off + 12] = (~checksum & 0xFFFF).to_bytes(2, "big")
-    return bytes(data)
-
-
 @cocotb.test()
 async def frame_and_packet_errors(dut):
     """FCS, runt, oversize, bad ICRC, bad IPv4 checksum, length mismatch and unknown QP, between good frames."""
@@ -55,8 +42,8 @@ async def frame_and_packet_errors(dut):
                 ("bad_ipcsum_roce", lambda length=length, tags=tags: env.send(packets.corrupt_ipv4_checksum(
                     packets.roce_sized(QPN, length, psn=4, tags=tags), 14 + 4 * len(tags)))),
                 ("bad_ipcsum_udp", lambda length=length, tags=tags: env.send(packets.corrupt_ipv4_checksum(packets.udp_sized(length), 14))),
-                ("length_long_ip", lambda length=length, tags=tags: env.send(set_ip_length(packets.roce_sized(QPN, max(length, 200), psn=5), 14, 2))),
-                ("length_short_ip", lambda length=length, tags=tags: env.send(set_ip_length(packets.udp_sized(max(length, 200)), 14, -3))),
+                ("length_long_ip", lambda length=length, tags=tags: env.send(packets.set_ip_length(packets.roce_sized(QPN, max(length, 200), psn=5), 14, 2))),
+                ("length_short_ip", lambda length=length, tags=tags: env.send(packets.set_ip_length(packets.udp_sized(max(length, 200)), 14, -3))),
                 ("length_v6", lambda length=length, tags=tags: env.send(packets.roce_sized(QPN, max(length, 200), ipv=6, psn=6) + b"\x00" * 4)),
                 ("unknown_qp", lambda length=length, tags=tags: env.send(packets.roce_sized(UNKNOWN, length, psn=7))),
                 ("unknown_tag", lambda length=length, tags=tags: env.send(packets.roce_sized(OTHER_TAG, length, psn=8))),

@@ -13,19 +13,6 @@ MAX_FRAME = (9216, 1518, 4000, 0x3FFF)
 STORED_MAX = (9216, 1518, 4000, 16320)
 
 
-def set_ip_length(frame, l3off, delta):
-    data = bytearray(frame)
-    total = int.from_bytes(data[l3off + 2:l3off + 4], "big") + delta
-    data[l3off + 2:l3off + 4] = total.to_bytes(2, "big")
-    data[l3off + 10:l3off + 12] = b"\x00\x00"
-    header = bytes(data[l3off:l3off + 20])
-    checksum = sum((header[i] << 8) | header[i + 1] for i in range(0, 20, 2))
-    while checksum >> 16:
-        checksum = (checksum & 0xFFFF) + (checksum >> 16)
-    data[l3off + 10:l3off + 12] = (~checksum & 0xFFFF).to_bytes(2, "big")
-    return bytes(data)
-
-
 def cases(rng, port):
     """(name, wire, fcs_error) of every error case of one port."""
     limit = STORED_MAX[port]
@@ -48,8 +35,8 @@ def cases(rng, port):
         ("bad_ipcsum_roce", fcs(packets.corrupt_ipv4_checksum(packets.roce_sized(qpn, length, psn=4, tags=tags),
                                                                l3off)), False),
         ("bad_ipcsum_udp", fcs(packets.corrupt_ipv4_checksum(packets.udp_sized(length), 14)), False),
-        ("length_long_ip", fcs(set_ip_length(packets.roce_sized(qpn, 200, psn=5), 14, 2)), False),
-        ("length_short_ip", fcs(set_ip_length(packets.udp_sized(200), 14, -3)), False),
+        ("length_long_ip", fcs(packets.set_ip_length(packets.roce_sized(qpn, 200, psn=5), 14, 2)), False),
+        ("length_short_ip", fcs(packets.set_ip_length(packets.udp_sized(200), 14, -3)), False),
         ("length_v6", fcs(packets.roce_sized(qpn, 200, ipv=6, psn=6) + b"\x00" * 4), False),
         ("unknown_qp", fcs(packets.roce_sized(UNKNOWN, length, psn=7)), False),
         ("unknown_tag", fcs(packets.roce_sized(OTHER_TAG, length, psn=8)), False),

@@ -143,6 +143,20 @@ def corrupt_ipv4_checksum(frame, l3off):
     return bytes(data)
 
 
+def set_ip_length(frame, l3off, delta):
+    """Copy of an IPv4 frame with its total length moved by delta and the header checksum made valid again."""
+    data = bytearray(frame)
+    total = int.from_bytes(data[l3off + 2:l3off + 4], "big") + delta
+    data[l3off + 2:l3off + 4] = total.to_bytes(2, "big")
+    data[l3off + 10:l3off + 12] = b"\x00\x00"
+    header = bytes(data[l3off:l3off + 20])
+    checksum = sum((header[i] << 8) | header[i + 1] for i in range(0, 20, 2))
+    while checksum >> 16:
+        checksum = (checksum & 0xFFFF) + (checksum >> 16)
+    data[l3off + 10:l3off + 12] = (~checksum & 0xFFFF).to_bytes(2, "big")
+    return bytes(data)
+
+
 def parse_pfc(frame):
     """Destination, source, class-enable vector and the eight pause times of a PFC frame."""
     pkt = Ether(frame)
