@@ -118,11 +118,11 @@ bind kp_admit kp_admit_cov #(
     .ad_roce_s2(ad_roce_s2),
     .qc_known_s2(qc_known_s2),
     .ad_lossless_s2(ad_lossless_s2),
-    .ad_qp_over_s2(ad_qp_over_s2),
-    .ad_admit(ad_admit),
-    .ad_to_hdrm(ad_to_hdrm),
-    .ad_r_zero_s2(ad_r_zero_s2),
-    .ad_reason(ad_reason),
+    .ad_qp_over_s2(qc_qp_over_s2),
+    .ad_admit(u_decide.ad_admit),
+    .ad_to_hdrm(u_decide.ad_to_hdrm),
+    .ad_r_zero_s2(u_decide.ad_r_zero_s2),
+    .ad_reason(u_decide.ad_reason),
     .ad_sel_s2(ad_sel_s2),
     .cs_alpha(cs_alpha)
 );
