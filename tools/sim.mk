@@ -17,7 +17,7 @@ sim_design_args = --top $($(1).TOP) $(addprefix -G,$($(1).PARAMS)) \
 sim_key = $(subst =,~,$(subst $(space),|,$(strip $($(1).TOP) $($(1).PARAMS) $($(1).INCDIRS) $($(1).DEFINES) $(call sim_sources,$(1)))))
 
 VERILATOR_BUILD_FLAGS := --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
-  --assert --timing --timescale $(SIM_TIMESCALE) -Wno-fatal --x-assign unique --x-initial unique
+  --assert --timing --timescale $(SIM_TIMESCALE) -Wno-fatal -Werror-IMPLICIT --x-assign unique --x-initial unique
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # Line and branch coverage and the checkers' cover points are collected in every
