@@ -289,6 +289,10 @@ module kp_top_cov #(
   logic qacceptn_q;
   logic qdeny_q;
   logic burst_q;
+  logic asleep_q;
+  logic all_asleep;
+
+  assign all_asleep = bf_bank_awake[BANKS-1:1] == '0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -326,9 +330,10 @@ module kp_top_cov #(
 
       if (commit && lk_used_cells != '0) u_commit.sample(1'b1);
 
-      // a cell written while every bank but bank 0 sleeps starts a burst, which spills
-      // when a later cell of it lands above bank 0
-      if (bf_wr_valid && bf_wr_write && !burst_q && bf_bank_awake[BANKS-1:1] == '0) begin
+      // The first cell written after every bank but bank 0 fell asleep starts a burst,
+      // which spills when a later cell of it lands above bank 0. Banks may wake ahead of
+      // that first write, so the sleep is remembered until it.
+      if (bf_wr_valid && bf_wr_write && !burst_q && (asleep_q || all_asleep)) begin
         u_bank_sleep.sample(SLEEP_BURST_START);
       end
       if (bf_wr_valid && bf_wr_write && burst_q && bf_wr_cell[CELL_IDX_W-1:BANK_LSB] != '0) begin
@@ -343,12 +348,15 @@ module kp_top_cov #(
       qacceptn_q <= 1'b1;
       qdeny_q <= 1'b0;
       burst_q <= 1'b0;
+      asleep_q <= 1'b0;
     end else begin
       irq_q <= irq;
       qacceptn_q <= qacceptn;
       qdeny_q <= qdeny;
-      if (bf_wr_valid && bf_wr_write && bf_bank_awake[BANKS-1:1] == '0) burst_q <= 1'b1;
+      if (bf_wr_valid && bf_wr_write && (asleep_q || all_asleep)) burst_q <= 1'b1;
       else if (lk_used_cells == '0 && !bf_wr_valid) burst_q <= 1'b0;
+      if (bf_wr_valid && bf_wr_write) asleep_q <= 1'b0;
+      else if (all_asleep) asleep_q <= 1'b1;
     end
   end
 
