@@ -663,6 +663,14 @@ the charge goes to headroom. It leaves XOFF when it holds no headroom cells and
 its occupancy is below ``FLOOR + XON``. A priority removed from
 ``CFG.LOSSLESS`` leaves XOFF.
 
+The XOFF state follows the counters with a lag, and the pool check under
+Admission reads the state, not the counters. A queue enters XOFF in the third
+cycle after the decision whose charge takes it there, so a frame of the same
+queue decided in either of the two cycles between still finds it out of XOFF
+and is charged by the shared check. A queue leaves XOFF in the cycle after its
+counters first meet the condition for leaving, so a frame decided in that cycle
+still finds it in XOFF and can charge headroom, which holds the queue in XOFF.
+
 A PFC frame is requested when a priority enters XOFF, when one leaves XOFF, and
 when the port's refresh timer expires while any priority is in XOFF. The timer
 counts ``REFRESH`` cycles and restarts with every frame that carries an XOFF.
