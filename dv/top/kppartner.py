@@ -163,7 +163,10 @@ class PartnerEnv(DrivenEnv):
         self.latencies = {"low": [], "high": []}
         self.last_xoff_grant = [None] * num_ports
         self.port_out = [True] * num_ports
-        self.unadmitted = deque()
+        # the round robin of the merge serves a port with a cell at least once in this many cycles
+        self.merge_interval = num_ports
+        self.cell_leave = [0] * num_ports
+        self.xoff_cycles = {"low": 0, "certain": 0}
         self.port_entry = [0] * num_ports
         self.refresh_gaps = [[] for _ in range(num_ports)]
         self.reported = set()
@@ -228,14 +231,13 @@ class PartnerEnv(DrivenEnv):
     def _model_receive(self, record):
         self.current_record = record
         self.model.cycle = self.cycle
+        self.model.last_charge = None
         before = [dict(stats) for stats in self.model.drop_stats]
         super()._model_receive(record)
 
-        # the model charges at the first beat, the block when it admits, by the header beat and its pipeline
-        outcome = record.outcome
-        if outcome.admitted and outcome.meta is not None:
-            deadline = self.cycle + self.header_beat(record) + XOFF_LIMIT
-            self.unadmitted.append((deadline, 8 * record.port + outcome.meta.aprio, outcome.meta.cells))
+        # the model charges at the first beat, the block once the header cells have left the cell queue
+        record.charge = self.model.last_charge
+        record.header_leave = None
         for qid, stats in enumerate(self.model.drop_stats):
             port, prio = divmod(qid, 8)
             for reason in ("POOL", "CAP"):
@@ -244,10 +246,28 @@ class PartnerEnv(DrivenEnv):
                                f"at cycle {self.cycle}")
 
     def _beat(self, port, record, beat):
+        self._cell_queue(port, record, beat)
         if beat == self.driver.beats(record) - 1 and record.outcome is not None and record.outcome.forwarded:
             self.model.cycle = self.cycle
             meta = record.outcome.meta
             self.model.frame_readable(port, meta.aprio, meta.qprio, record.outcome.cells_used)
+
+    def _cell_queue(self, port, record, beat):
+        """Latest cycle at which each cell can leave its port's cell queue, at the merge's slowest service.
+
+        A frame's admission window opens at its header beat and closes XOFF_LIMIT cycles after the latest
+        cycle at which its second cell can leave the queue.
+        """
+        cell_beats = max(64 // self.driver.beat_bytes, 1)
+        beats = self.driver.beats(record)
+        if (beat + 1) % cell_beats and beat != beats - 1:
+            return
+        self.cell_leave[port] = max(self.cycle, self.cell_leave[port]) + self.merge_interval
+        if beat != self.header_beat(record):
+            return
+        record.header_leave = self.cell_leave[port]
+        if getattr(record, "charge", None) is not None:
+            self.model.admission_window(record.charge, self.cycle, record.header_leave + XOFF_LIMIT)
 
     def _transition(self, qid, bound, state):
         port, prio = divmod(qid, 8)
@@ -288,17 +308,7 @@ class PartnerEnv(DrivenEnv):
         self.open_crossings.append(crossing)
 
     def known_xoff(self, port, prio):
-        """In XOFF by the low bound even without the charges that the block may not have admitted yet."""
-        qid = 8 * port + prio
-        queue = self.model.queues[qid]
-        if not queue.xoff:
-            return False
-        pending = sum(cells for _, pending_qid, cells in self.unadmitted if pending_qid == qid)
-        if not pending:
-            return True
-        floor = self.model.queue_cfg(port, prio, regs.Q_FLOOR)
-        xon = self.model.queue_cfg(port, prio, regs.Q_XON)
-        return queue.hdrm_used > pending or queue.occupancy - pending >= floor + xon
+        return self.model.known_xoff(port, prio)
 
     def header_beat(self, record):
         return min(127 // self.driver.beat_bytes, self.driver.beats(record) - 1)
@@ -310,8 +320,7 @@ class PartnerEnv(DrivenEnv):
             await RisingEdge(dut.clk)
             cycle = self.cycle
             self.model.cycle = cycle
-            while self.unadmitted and self.unadmitted[0][0] < cycle:
-                self.unadmitted.popleft()
+            self.model.settle_charges(cycle)
             for partner in self.partners:
                 partner.tick(cycle)
             if self.in_reset:
@@ -441,11 +450,13 @@ class PartnerEnv(DrivenEnv):
                 known_xoff = False
                 known_xon = True
             if known_xoff and settled and not time:
+                certain = self.model.certain[8 * port + prio]
                 low = self.model.queues[8 * port + prio]
                 high = self.model.high[8 * port + prio]
-                self.error(f"{label}: the queue is in XOFF by the model's low bound, the frame has time {time} "
-                           f"(low bound {low.occupancy} cells with {low.hdrm_used} in headroom, high bound "
-                           f"{high.occupancy} with {high.hdrm_used})")
+                self.error(f"{label}: the queue is in XOFF by the model's certain bound, the frame has time "
+                           f"{time} (certain bound {certain.occupancy} cells with {certain.hdrm_used} in headroom, "
+                           f"low bound {low.occupancy} with {low.hdrm_used}, high bound {high.occupancy} with "
+                           f"{high.hdrm_used})")
             if known_xon and settled and time:
                 self.error(f"{label}: the queue is out of XOFF by the model's high bound, the frame has XOFF")
             was_xoff = previous is not None and previous["times"][prio] != 0
@@ -499,9 +510,11 @@ class PartnerEnv(DrivenEnv):
             header = record.beat_cycles[beat] if len(record.beat_cycles) > beat else self.cycle
             crossing.latency = max(mac.rise - header, 0)
             self.latencies[crossing.bound].append(crossing.latency)
-            if crossing.bound == "low" and crossing.latency > XOFF_LIMIT:
+            queue_wait = record.header_leave - header if record.header_leave is not None else 0
+            if crossing.bound == "low" and crossing.latency > XOFF_LIMIT + queue_wait:
                 self.error(f"port {port} priority {crossing.prio}: XOFF request {crossing.latency} cycles after "
-                           f"the header of the crossing frame, {XOFF_LIMIT} allowed ({crossing.state})")
+                           f"the header of the crossing frame, {XOFF_LIMIT} allowed after {queue_wait} cycles "
+                           f"in the cell queue ({crossing.state})")
         self.open_crossings = still_open
 
     # host output: the cells the host takes, and the packet it is shown
@@ -537,13 +550,16 @@ class PartnerEnv(DrivenEnv):
         for port, partner in enumerate(self.partners):
             port_xoff = False
             for prio in self.lossless:
+                if self.model.queues[8 * port + prio].xoff:
+                    self.xoff_cycles["low"] += 1
                 if not self.known_xoff(port, prio):
                     continue
+                self.xoff_cycles["certain"] += 1
                 port_xoff = True
-                since = cycle - self.model.queues[8 * port + prio].since
+                since = cycle - self.model.xoff_since(port, prio)
                 if since > self.pause_settle(port) and not partner.paused(prio):
-                    self._once(("unpaused", port, prio, self.model.queues[8 * port + prio].since),
-                               f"port {port} priority {prio} is in XOFF by the model's low bound since cycle "
+                    self._once(("unpaused", port, prio, self.model.xoff_since(port, prio)),
+                               f"port {port} priority {prio} is in XOFF by the model's certain bound since cycle "
                                f"{cycle - since}, and the partner's pause timer is not running at cycle {cycle}")
             # the refresh period runs from the last XOFF frame, or from the entry of a port that was all out
             if not port_xoff:
@@ -570,11 +586,11 @@ class PartnerEnv(DrivenEnv):
     def partner_lapse(self, port, prio, cycle, cause):
         if prio not in self.lossless or not self.checks_on:
             return
-        queue = self.model.queues[8 * port + prio]
-        if self.known_xoff(port, prio) and cycle - queue.since > self.pause_settle(port):
+        certain = self.model.certain[8 * port + prio]
+        if self.known_xoff(port, prio) and cycle - certain.since > self.pause_settle(port):
             self.error(f"invariant: port {port} priority {prio} pause lapsed by {cause} at cycle {cycle} while "
-                       f"the queue is in XOFF by the model's low bound (occupancy {queue.occupancy}, headroom "
-                       f"{queue.hdrm_used})")
+                       f"the queue is in XOFF by the model's certain bound (occupancy {certain.occupancy}, "
+                       f"headroom {certain.hdrm_used})")
 
     def _once(self, key, text):
         if key in self.reported:
@@ -593,6 +609,8 @@ class PartnerEnv(DrivenEnv):
             if gaps:
                 self.log.info("port %d: %d PFC frames, XOFF frames at most %d cycles apart", port,
                               len(self.pfc_log[port]), max(gaps))
+        self.log.info("lossless queue-cycles in XOFF: %d by the low bound, %d by the certain bound that the "
+                      "checks use", self.xoff_cycles["low"], self.xoff_cycles["certain"])
         low = self.latencies["low"]
         high = self.latencies["high"]
         determined = [c.latency for c in self.crossings if c.latency is not None and c.bound == "low" and c.exact]

@@ -57,6 +57,15 @@ class Shadow:
 
 
 @dataclass
+class PendingCharge:
+    """An admitted frame's charge, which the block applies at some cycle from earliest to deadline."""
+    qid: int
+    cells: int
+    earliest: int = None
+    deadline: int = None
+
+
+@dataclass
 class QueueTrack:
     readable: int = 0
     taken: int = 0
@@ -70,7 +79,12 @@ class StagedModel(KpModel):
     The block reads a cell out toward the host up to HOST_STAGE_CELLS cells before the host takes it, so a
     queue's occupancy lies between two bounds. The model's own queues follow the earliest release (low
     bound), and a shadow per queue follows release at the host's take (high bound). A queue is known to
-    be in XOFF when the low bound is, and known to be out of XOFF when the high bound is.
+    be in XOFF when the certain bound is, and known to be out of XOFF when the high bound is.
+
+    The block charges a frame when its header cells have left the port's cell queue, at a cycle that the
+    testbench bounds by an admission window. A third shadow per queue (certain bound) applies each charge
+    when its window closes, and charges headroom only when it has held the queue in XOFF since the window
+    opened, so it holds no more cells and no more headroom cells than the block.
     """
 
     def __init__(self, num_ports=1):
@@ -86,6 +100,10 @@ class StagedModel(KpModel):
         self.high = {qid: Shadow() for qid in range(8 * self.num_ports)}
         self.head = None
         self.parked = {prio: [] for prio in range(8)}
+        self.certain = {qid: Shadow() for qid in range(8 * self.num_ports)}
+        self.debt = {qid: 0 for qid in range(8 * self.num_ports)}
+        self.pending_charges = []
+        self.last_charge = None
 
     def lossless(self, port, prio):
         return bool((self.port_cfg(port, regs.P_CFG) >> (8 + prio)) & 1)
@@ -96,8 +114,11 @@ class StagedModel(KpModel):
         queue = self.queues[qid]
         floor_before = queue.floor_used
         outcome = super()._admit(port, hdr, aprio, cells, now_us, cycle)
+        self.last_charge = None
         if outcome.admitted:
             self._charge_high(port, aprio, cells, queue.floor_used - floor_before)
+            self.last_charge = PendingCharge(qid, cells)
+            self.pending_charges.append(self.last_charge)
         return outcome
 
     def _charge_high(self, port, prio, cells, low_floor):
@@ -136,6 +157,62 @@ class StagedModel(KpModel):
         if self.transition_listener is not None:
             self.transition_listener(qid, "high", state)
 
+    # the certain bound
+    def admission_window(self, charge, earliest, deadline):
+        charge.earliest = earliest
+        charge.deadline = deadline
+
+    def settle_charges(self, cycle):
+        """Applies the charges whose admission window has closed by cycle, in admission order."""
+        waiting = []
+        for charge in self.pending_charges:
+            if charge.deadline is not None and charge.deadline <= cycle:
+                self._charge_certain(charge)
+            else:
+                waiting.append(charge)
+        self.pending_charges = waiting
+
+    def _charge_certain(self, charge):
+        qid = charge.qid
+        port, prio = divmod(qid, 8)
+        certain = self.certain[qid]
+
+        # cells released before the charge was applied came out of it
+        cancelled = min(self.debt[qid], charge.cells)
+        self.debt[qid] -= cancelled
+        cells = charge.cells - cancelled
+        floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
+        to_floor = min(cells, max(floor - certain.floor_used, 0))
+        rest = cells - to_floor
+        lossless = self.lossless(port, prio)
+        to_headroom = lossless and rest > 0 and certain.xoff and certain.since <= charge.earliest
+        certain.floor_used += to_floor
+        if to_headroom:
+            certain.hdrm_used += rest
+        else:
+            certain.shared_used += rest
+        if lossless and (certain.occupancy > floor + self.queue_cfg(port, prio, regs.Q_XOFF) or to_headroom):
+            self._set_certain(qid, True)
+
+    def _release_certain(self, qid):
+        certain = self.certain[qid]
+        if not certain.occupancy:
+            self.debt[qid] += 1
+            return
+        certain.release(1)
+        port, prio = divmod(qid, 8)
+        if certain.xoff and not certain.hdrm_used:
+            floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
+            if certain.occupancy < floor + self.queue_cfg(port, prio, regs.Q_XON):
+                self._set_certain(qid, False)
+
+    def _set_certain(self, qid, state):
+        certain = self.certain[qid]
+        if certain.xoff == state:
+            return
+        certain.xoff = state
+        certain.since = self.cycle
+
     def _set_xoff(self, queue, state):
         changed = queue.xoff != state
         super()._set_xoff(queue, state)
@@ -166,6 +243,7 @@ class StagedModel(KpModel):
                 for prio in range(8):
                     if not (value >> (8 + prio)) & 1:
                         self._set_high(8 * port + prio, False)
+                        self._set_certain(8 * port + prio, False)
 
     # drop mode, entered when the block's watchdog is seen to fire
     def enter_drop_mode(self, port, prio):
@@ -173,11 +251,13 @@ class StagedModel(KpModel):
         queue.drop_mode = True
         self._set_xoff(queue, False)
         self._set_high(8 * port + prio, False)
+        self._set_certain(8 * port + prio, False)
         self.global_stats["STORM"] += 1
         self.int_status |= 1 << regs.INT_STORM
 
     def _release_cell(self, port, queue):
         super()._release_cell(port, queue)
+        self._release_certain(8 * port + queue.prio)
         self._drop_mode_end(8 * port + queue.prio)
 
     def _drop_mode_end(self, qid):
@@ -248,11 +328,14 @@ class StagedModel(KpModel):
 
     # state as the block may hold it
     def known_xoff(self, port, prio):
-        return self.queues[8 * port + prio].xoff
+        return self.certain[8 * port + prio].xoff
 
     def known_xon(self, port, prio):
         return not self.high[8 * port + prio].xoff
 
+    def xoff_since(self, port, prio):
+        return self.certain[8 * port + prio].since
+
     def last_change(self, port, prio):
         qid = 8 * port + prio
-        return max(getattr(self.queues[qid], "since", 0), self.high[qid].since)
+        return max(self.certain[qid].since, self.high[qid].since)
