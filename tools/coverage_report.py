@@ -18,23 +18,25 @@ def fail(message):
     sys.exit(1)
 
 
-def runs(build, tests):
-    """Every declared test must have run, and every run must have left its data."""
-    files = []
+def runs(entries):
+    """Every run must have left its data. An entry is MODEL=TEST:SIMULATOR:FOLDER, and
+    the data are given grouped by model, whose runs share every point."""
+    groups = {}
     problems = []
-    for test in tests:
-        folder = os.path.join(build, test, "verilator")
+    for entry in entries:
+        model, _, spec = entry.partition("=")
+        test, _, folder = spec.split(":", 2)
         if not os.path.exists(os.path.join(folder, "rc")):
-            problems.append(f"{test}: no Verilator run, run make test first")
+            problems.append(f"{test}: no Verilator run in {folder}, run make test first")
             continue
         data = os.path.join(folder, "coverage.dat")
         if not os.path.exists(data) or os.path.getsize(data) == 0:
             with open(os.path.join(folder, "rc")) as handle:
                 status = handle.read().strip()
-            problems.append(f"{test}: the run (exit {status}) left no coverage.dat")
+            problems.append(f"{test}: the run in {folder} (exit {status}) left no coverage.dat")
             continue
-        files.append(data)
-    return files, problems
+        groups.setdefault(model, []).append(data)
+    return list(groups.values()), problems
 
 
 def read_points(path):
@@ -154,8 +156,7 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     inputs = sub.add_parser("inputs")
-    inputs.add_argument("--build", required=True)
-    inputs.add_argument("tests", nargs="*")
+    inputs.add_argument("runs", nargs="*")
     report = sub.add_parser("report")
     report.add_argument("merged")
     report.add_argument("--exclusions", required=True)
@@ -167,14 +168,14 @@ def main():
     args = parser.parse_args()
 
     if args.command == "inputs":
-        if not args.tests:
-            fail("no test is declared")
-        files, problems = runs(args.build, args.tests)
+        if not args.runs:
+            fail("no Verilator run is declared")
+        groups, problems = runs(args.runs)
         for problem in problems:
             print(f"coverage: {problem}", file=sys.stderr)
         if problems:
             sys.exit(1)
-        print("\n".join(files))
+        print("\n".join(" ".join(files) for files in groups))
         return
 
     points = read_points(args.merged)

@@ -1,7 +1,8 @@
 """Collect cocotb results.xml files into one verdict.
 
 Each run is given as TEST:SIMULATOR:FOLDER, where FOLDER holds the run's
-results.xml, its simulator log (sim.log) and its exit status (rc).
+results.xml, its simulator log (sim.log), its exit status (rc) and its wall
+time (seconds). A test that runs in parts gives one such run per part.
 """
 
 import argparse
@@ -101,11 +102,38 @@ def known_reason(known, name):
     return name if name in known else short if short in known else None
 
 
+def write_seconds(path, runs):
+    """The start order of make test: TEST/FOLDER of each run with its seconds, longest first."""
+    timed = []
+    missing = []
+    for spec in runs:
+        test, _, folder = spec.split(":", 2)
+        seconds = pathlib.Path(folder) / "seconds"
+        text = seconds.read_text().strip() if seconds.exists() else ""
+        if not text.isdigit():
+            missing.append(spec)
+            continue
+        timed.append((int(text), f"{test}/{pathlib.Path(folder).name}"))
+    if missing:
+        for spec in missing:
+            print(f"error: {spec} has no wall time, run make test first")
+        return 1
+    timed.sort(key=lambda item: (-item[0], item[1]))
+    lines = ["# Wall seconds of each run of make test, longest first, written by make run-seconds",
+             "# from the seconds files that make test left. make test starts its runs in this order."]
+    path.write_text("\n".join(lines + [f"{seconds} {run}" for seconds, run in timed]) + "\n")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--known", type=pathlib.Path, required=True)
+    parser.add_argument("--write-seconds", type=pathlib.Path,
+                        help="write the wall time of every run to this file, longest first, and stop")
     parser.add_argument("runs", nargs="*")
     arguments = parser.parse_args()
+    if arguments.write_seconds:
+        return write_seconds(arguments.write_seconds, arguments.runs)
 
     problems = []
     known = read_known_issues(arguments.known, problems)
@@ -118,7 +146,15 @@ def main():
         cases = [outcome for outcome in run if outcome.name != test]
         seconds = pathlib.Path(folder) / "seconds"
         took = f" in {seconds.read_text().strip()} s" if seconds.exists() else ""
-        print(f"{test} on {simulator}: {sum(case.status == 'passed' for case in cases)} of {len(cases)} tests passed{took}")
+        part = pathlib.Path(folder).name.partition("-")[2]
+        label = f"{test} on {simulator}{f' (part {part})' if part else ''}"
+        print(f"{label}: {sum(case.status == 'passed' for case in cases)} of {len(cases)} tests passed{took}")
+
+    # the parts of a test must not run a case twice
+    seen = collections.Counter((outcome.name, outcome.simulator) for outcome in outcomes
+                               if "/" in outcome.name)
+    problems += [f"{name} ran {count} times on {simulator}" for (name, simulator), count in sorted(seen.items())
+                 if count > 1]
 
     listed_failures = collections.defaultdict(list)
     listed_passes = set()

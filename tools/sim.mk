@@ -23,10 +23,11 @@ VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 # Line and branch coverage and the checkers' cover points are collected in every
 # Verilator run, each into coverage.dat of its run folder, for make coverage.
 # The cover points of the test plan are bound into the top-level models only.
+# Lines outside rtl/ are not counted, so they are built without coverage.
 SIM_COVERAGE ?= yes
 COVER_POINTS := dv/checkers/covers.f
 ifeq ($(SIM_COVERAGE),yes)
-VERILATOR_BUILD_FLAGS += --coverage-line --coverage-user
+VERILATOR_BUILD_FLAGS += --coverage-line --coverage-user tools/coverage.vlt
 VERILATOR_COVERAGE = +verilator+coverage+file+$(1)/coverage.dat
 sim_covers = $(if $(filter $(RTL_TOP),$($(1).TOP)),-f $(COVER_POINTS))
 endif
@@ -46,6 +47,28 @@ VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 $(if $(HAVE_CCACHE),OBJCACHE=ccache)
 VERILATOR_PRIME := $(if $(HAVE_CCACHE),$(BUILD)/verilator-runtime/obj/Vtop)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
+# one Verilator run of test $(1) in folder $(2), with the cocotb filter $(1).FILTER.$(2) if one is set
+define verilator_run
+run.$(1).$(2): $$($(1).MODEL)/obj/Vtop FORCE | $(COCOTB_ENV)
+	@mkdir -p $(BUILD)/$(1)/$(2)
+	@cd $(BUILD)/$(1)/$(2) && rm -f results.xml sim.log rc seconds coverage.dat && date +%s > start
+	@. $(COCOTB_ENV) && if [ -x $$< ]; then \
+	  env $$($(1).ENV) $$(if $$($(1).FILTER.$(2)),COCOTB_TEST_FILTER='$$($(1).FILTER.$(2))') \
+	    COCOTB_TRUST_INERTIAL_WRITES=1 COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1)/$(2)/results.xml) \
+	    timeout --kill-after=60 $(TEST_TIMEOUT) $$< $$(call VERILATOR_RUN_FLAGS,$$($(1).SEED)) $$(call VERILATOR_WAVES,$(BUILD)/$(1)/$(2)) \
+	    $$(call VERILATOR_COVERAGE,$(abspath $(BUILD)/$(1)/$(2))) > $(BUILD)/$(1)/$(2)/sim.log 2>&1 \
+	    && echo 0 > $(BUILD)/$(1)/$(2)/rc || echo $$$$? > $(BUILD)/$(1)/$(2)/rc; \
+	else echo "model build failed, see $$($(1).MODEL)/build.log" > $(BUILD)/$(1)/$(2)/sim.log; echo build > $(BUILD)/$(1)/$(2)/rc; fi
+	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(BUILD)/$(1)/$(2)/start) )) > $(BUILD)/$(1)/$(2)/seconds
+	@echo "run    $(1)  $(2)  exit $$$$(cat $(BUILD)/$(1)/$(2)/rc)  $$$$(cat $(BUILD)/$(1)/$(2)/seconds) s"
+
+.PHONY: run.$(1).$(2)
+endef
+
+# A recipe that calls make runs under make -n too, so a model build is skipped
+# there rather than left behind empty.
+DRY_RUN = $(findstring n,$(firstword -$(MAKEFLAGS)))
+
 # the same top, parameters and sources share one model, built under the first such test
 define sim_test
 
@@ -64,7 +87,7 @@ $(BUILD)/$(1)/verilator/config: FORCE | sim-tools
 
 $(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV) $(VERILATOR_PRIME)
 	@echo "build  $(1)  verilator"
-	@rm -rf $$(@D) && mkdir -p $$(@D) && . $(COCOTB_ENV) && \
+	@[ -z "$$(DRY_RUN)" ] || exit 0; rm -rf $$(@D) && mkdir -p $$(@D) && . $(COCOTB_ENV) && \
 	verilator $$(VERILATOR_BUILD_FLAGS) -Mdir $$(@D) $$(call sim_design_args,$(1)) $$(call sim_covers,$(1)) \
 	  -LDFLAGS "-Wl,-rpath,$$$$COCOTB_LIB_DIR -L$$$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
 	  $$$$COCOTB_SHARE/lib/verilator/verilator.cpp > $(BUILD)/$(1)/verilator/build.log 2>&1 && \
@@ -75,18 +98,7 @@ $(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV)
 -include $(BUILD)/$(1)/verilator/deps.mk
 endif
 
-run.$(1).verilator: $$($(1).MODEL)/obj/Vtop FORCE | $(COCOTB_ENV)
-	@mkdir -p $(BUILD)/$(1)/verilator
-	@cd $(BUILD)/$(1)/verilator && rm -f results.xml sim.log rc seconds coverage.dat && date +%s > start
-	@. $(COCOTB_ENV) && if [ -x $$< ]; then \
-	  env $$($(1).ENV) COCOTB_TRUST_INERTIAL_WRITES=1 COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1)/verilator/results.xml) \
-	    timeout --kill-after=60 $(TEST_TIMEOUT) $$< $$(call VERILATOR_RUN_FLAGS,$$($(1).SEED)) $$(call VERILATOR_WAVES,$(BUILD)/$(1)/verilator) \
-	    $$(call VERILATOR_COVERAGE,$(abspath $(BUILD)/$(1)/verilator)) > $(BUILD)/$(1)/verilator/sim.log 2>&1 \
-	    && echo 0 > $(BUILD)/$(1)/verilator/rc || echo $$$$? > $(BUILD)/$(1)/verilator/rc; \
-	else echo "model build failed, see $$($(1).MODEL)/build.log" > $(BUILD)/$(1)/verilator/sim.log; echo build > $(BUILD)/$(1)/verilator/rc; fi
-	@echo $$$$(( $$$$(date +%s) - $$$$(cat $(BUILD)/$(1)/verilator/start) )) > $(BUILD)/$(1)/verilator/seconds
-	@echo "run    $(1)  verilator  exit $$$$(cat $(BUILD)/$(1)/verilator/rc)  $$$$(cat $(BUILD)/$(1)/verilator/seconds) s"
-
+$$(eval $$(call verilator_run,$(1),verilator))
 $(1).RUNS := $(1):verilator:$(BUILD)/$(1)/verilator
 $(1).RUN_TARGETS := run.$(1).verilator
 
@@ -109,18 +121,42 @@ $(1).RUNS += $(1):poppy:$(BUILD)/$(1)/poppy
 $(1).RUN_TARGETS += run.$(1).poppy
 endif
 
-.PHONY: test-$(1) run.$(1).verilator run.$(1).poppy
-test-$(1): $$($(1).RUN_TARGETS)
-	@$(PYTHON) tools/results.py --known $(KNOWN_ISSUES) $$($(1).RUNS)
+.PHONY: run.$(1).verilator run.$(1).poppy
 
 endef
 
 $(foreach test,$(ALL_TESTS),$(eval $(call sim_test,$(test))))
 
+# A test with PARTS runs in make test as one Verilator run per part, all on its
+# model. Part k runs the cases named by the k-th word of PARTS (function names
+# separated by commas), and a last part runs every case that no word names, so a
+# case added later still runs. run.<test>.verilator stays the whole run, which the
+# planted faults use, and a COCOTB_TEST_FILTER from the environment also runs it whole.
+part_cases = $(subst $(comma),|,$(1))
+define sim_parts
+$(1).PART_FOLDERS := $(foreach k,$(shell seq $(words $($(1).PARTS) rest)),verilator-$(k))
+$(foreach k,$(shell seq $(words $($(1).PARTS))),$(eval $(1).FILTER.verilator-$(k) := [.]($(call part_cases,$(word $(k),$($(1).PARTS))))\b))
+$(1).FILTER.verilator-$(words $($(1).PARTS) rest) := ^(?!.*[.]($(call part_cases,$(subst $(space),$(comma),$(strip $($(1).PARTS)))))\b)
+$$(foreach folder,$$($(1).PART_FOLDERS),$$(eval $$(call verilator_run,$(1),$$(folder))))
+$(1).RUNS := $$(filter-out $(1):verilator:%,$$($(1).RUNS)) $$(foreach folder,$$($(1).PART_FOLDERS),$(1):verilator:$(BUILD)/$(1)/$$(folder))
+$(1).RUN_TARGETS := $$(filter-out run.$(1).verilator,$$($(1).RUN_TARGETS)) $$(addprefix run.$(1).,$$($(1).PART_FOLDERS))
+endef
+
+ifeq ($(COCOTB_TEST_FILTER),)
+$(foreach test,$(ALL_TESTS),$(if $($(test).PARTS),$(eval $(call sim_parts,$(test)))))
+endif
+
+define sim_test_target
+.PHONY: test-$(1)
+test-$(1): $$($(1).RUN_TARGETS)
+	@$(PYTHON) tools/results.py --known $(KNOWN_ISSUES) $$($(1).RUNS)
+endef
+$(foreach test,$(ALL_TESTS),$(eval $(call sim_test_target,$(test))))
+
 $(BUILD)/verilator-runtime/obj/Vtop: | $(COCOTB_ENV)
 	@mkdir -p $(@D)
 	@echo 'module kp_runtime; endmodule' > $(@D)/../kp_runtime.v
-	@. $(COCOTB_ENV) && \
+	@[ -z "$(DRY_RUN)" ] || exit 0; . $(COCOTB_ENV) && \
 	verilator $(VERILATOR_BUILD_FLAGS) -Mdir $(@D) --top kp_runtime $(@D)/../kp_runtime.v \
 	  -LDFLAGS "-Wl,-rpath,$$COCOTB_LIB_DIR -L$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
 	  $$COCOTB_SHARE/lib/verilator/verilator.cpp > $(@D)/../build.log 2>&1 && \
@@ -142,8 +178,23 @@ $(COCOTB_ENV): FORCE | sim-tools
 	   echo "export GPI_USERS='$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)'"; } > $@.new
 	@mv $@.new $@
 
-# the sign-off runs need no model build, so they are started first
-test: $(filter run.%.poppy,$(foreach test,$(ALL_TESTS),$($(test).RUN_TARGETS))) \
-  $(filter run.%.verilator,$(foreach test,$(ALL_TESTS),$($(test).RUN_TARGETS))) | sim-tools
+# Runs start longest first, from the seconds of an earlier make test, so that
+# no long run starts last. A run that is not listed there starts before them.
+RUN_SECONDS := tools/run_seconds.txt
+ifeq ($(wildcard $(RUN_SECONDS)),)
+$(error $(RUN_SECONDS) is missing, see tools/README.rst)
+endif
+ALL_RUN_TARGETS := $(foreach test,$(ALL_TESTS),$($(test).RUN_TARGETS))
+TIMED_RUN_TARGETS := $(addprefix run.,$(subst /,.,$(shell sed -e '/^\#/d' -e 's/^[0-9]* *//' $(RUN_SECONDS))))
+RUN_ORDER := $(filter-out $(TIMED_RUN_TARGETS),$(ALL_RUN_TARGETS)) $(filter $(ALL_RUN_TARGETS),$(TIMED_RUN_TARGETS))
+ALL_RUNS := $(foreach test,$(ALL_TESTS),$($(test).RUNS))
+
+test: $(RUN_ORDER) | sim-tools
 	@$(if $(ALL_TESTS),,echo "error: no test is declared in dv/units/*/unit.mk or dv/top/unit.mk" >&2; exit 1)
-	@$(PYTHON) tools/results.py --known $(KNOWN_ISSUES) $(foreach test,$(ALL_TESTS),$($(test).RUNS))
+	@$(PYTHON) tools/results.py --known $(KNOWN_ISSUES) $(ALL_RUNS)
+
+# writes the seconds of the last make test into the start order
+.PHONY: run-seconds
+run-seconds:
+	@$(PYTHON) tools/results.py --known $(KNOWN_ISSUES) --write-seconds $(RUN_SECONDS) $(ALL_RUNS) > /dev/null
+	@echo "wrote $(RUN_SECONDS)"
