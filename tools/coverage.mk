@@ -34,7 +34,7 @@ coverage: | coverage-tools
 	$(PYTHON) tools/coverage_report.py report $(COVERAGE_DIR)/merged.dat \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --cover-points $(COVERAGE_MINIMUMS) \
 	  --line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET) \
-	  --holes $(COVERAGE_DIR)/holes.txt > $(COVERAGE_DIR)/report.txt; report=$$?; wait; \
+	  --holes $(COVERAGE_DIR)/holes.txt > $(COVERAGE_DIR)/report.txt && report=0 || report=$$?; wait; \
 	cat $(COVERAGE_DIR)/report.txt; \
 	if [ "$$(cat $(COVERAGE_DIR)/annotate.rc)" != 0 ]; then \
 	  cat $(COVERAGE_DIR)/annotate.log >&2; echo "error: the annotation failed" >&2; exit 1; fi; \

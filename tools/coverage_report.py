@@ -35,6 +35,13 @@ def runs(entries):
                 status = handle.read().strip()
             problems.append(f"{test}: the run in {folder} (exit {status}) left no coverage.dat")
             continue
+        # the merge passes over lines it cannot read, so they are refused here
+        with open(data, encoding="utf-8", errors="replace") as handle:
+            bad = next((number for number, text in enumerate(handle, 1)
+                        if text.strip() and not text.startswith("#") and not RECORD.match(text.rstrip("\n"))), None)
+        if bad:
+            problems.append(f"{test}: {data}:{bad}: line not understood")
+            continue
         groups.setdefault(model, []).append(data)
     return list(groups.values()), problems
 
