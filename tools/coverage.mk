@@ -11,23 +11,16 @@ COVERAGE_BRANCH_TARGET := 90
 coverage-tools:
 	@command -v verilator_coverage > /dev/null || { echo "error: verilator_coverage is not on PATH" >&2; exit 1; }
 
-# every Verilator run of make test, parts included, as MODEL=TEST:verilator:FOLDER
-COVERAGE_RUNS := $(foreach test,$(ALL_TESTS),$(addprefix $($(test).MODEL)=,$(filter $(test):verilator:%,$($(test).RUNS))))
+# every Verilator run of make test, parts included
+COVERAGE_RUNS := $(foreach test,$(ALL_TESTS),$(filter $(test):verilator:%,$($(test).RUNS)))
 
 # make test must have run first; a declared run with no data fails the target.
-# The runs of one model share every point, so each model's runs are merged on
-# their own, in parallel, and the merged models then into one file. The
-# annotation is written while the report is counted.
+# The annotation is written while the report is counted.
 coverage: | coverage-tools
-	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/models
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@if [ "$(SIM_COVERAGE)" != yes ]; then echo "error: with SIM_COVERAGE=$(SIM_COVERAGE) the runs collect no coverage" >&2; exit 1; fi
 	@$(PYTHON) tools/coverage_report.py inputs $(COVERAGE_RUNS) > $(COVERAGE_DIR)/inputs.txt
-	@awk '{ print "$(COVERAGE_DIR)/models/" NR ".dat", $$0 }' $(COVERAGE_DIR)/inputs.txt | \
-	  xargs -P $(JOBS) -L 1 sh -c 'verilator_coverage --write "$$0" "$$@" > "$$0.log" 2>&1 || { cat "$$0.log" >&2; exit 1; }' || \
-	  { echo "error: the merge of a model's runs failed" >&2; exit 1; }
-	@models=$$(wc -l < $(COVERAGE_DIR)/inputs.txt); merged=$$(ls $(COVERAGE_DIR)/models/*.dat | wc -l); \
-	  if [ "$$models" != "$$merged" ]; then echo "error: $$merged of $$models models merged" >&2; exit 1; fi
-	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/models/*.dat > $(COVERAGE_DIR)/merge.log 2>&1 || \
+	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$(cat $(COVERAGE_DIR)/inputs.txt) > $(COVERAGE_DIR)/merge.log 2>&1 || \
 	  { cat $(COVERAGE_DIR)/merge.log >&2; echo "error: the merge failed" >&2; exit 1; }
 	@{ verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/annotate.log 2>&1; echo $$? > $(COVERAGE_DIR)/annotate.rc; } & \

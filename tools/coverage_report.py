@@ -19,12 +19,10 @@ def fail(message):
 
 
 def runs(entries):
-    """Every run must have left its data. An entry is MODEL=TEST:SIMULATOR:FOLDER, and
-    the data are given grouped by model, whose runs share every point."""
-    groups = {}
+    """Every run, given as TEST:SIMULATOR:FOLDER, must have left its data."""
+    files = []
     problems = []
-    for entry in entries:
-        model, _, spec = entry.partition("=")
+    for spec in entries:
         test, _, folder = spec.split(":", 2)
         if not os.path.exists(os.path.join(folder, "rc")):
             problems.append(f"{test}: no Verilator run in {folder}, run make test first")
@@ -42,8 +40,8 @@ def runs(entries):
         if bad:
             problems.append(f"{test}: {data}:{bad}: line not understood")
             continue
-        groups.setdefault(model, []).append(data)
-    return list(groups.values()), problems
+        files.append(data)
+    return files, problems
 
 
 def read_points(path):
@@ -177,12 +175,12 @@ def main():
     if args.command == "inputs":
         if not args.runs:
             fail("no Verilator run is declared")
-        groups, problems = runs(args.runs)
+        files, problems = runs(args.runs)
         for problem in problems:
             print(f"coverage: {problem}", file=sys.stderr)
         if problems:
             sys.exit(1)
-        print("\n".join(" ".join(files) for files in groups))
+        print("\n".join(files))
         return
 
     points = read_points(args.merged)

@@ -23,11 +23,10 @@ VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 # Line and branch coverage and the checkers' cover points are collected in every
 # Verilator run, each into coverage.dat of its run folder, for make coverage.
 # The cover points of the test plan are bound into the top-level models only.
-# Lines outside rtl/ are not counted, so they are built without coverage.
 SIM_COVERAGE ?= yes
 COVER_POINTS := dv/checkers/covers.f
 ifeq ($(SIM_COVERAGE),yes)
-VERILATOR_BUILD_FLAGS += --coverage-line --coverage-user tools/coverage.vlt
+VERILATOR_BUILD_FLAGS += --coverage-line --coverage-user
 VERILATOR_COVERAGE = +verilator+coverage+file+$(1)/coverage.dat
 sim_covers = $(if $(filter $(RTL_TOP),$($(1).TOP)),-f $(COVER_POINTS))
 endif
@@ -41,10 +40,10 @@ endif
 
 # -O1 compiled the KP1 model in 60 % of the time of the default -Os, and ran it faster.
 # Models share Verilator's runtime objects through ccache where it is installed.
-# One empty model is built first so that the others find the runtime in the cache.
+# Empty models are built first so that the others find the runtime in the cache.
 HAVE_CCACHE := $(if $(shell command -v ccache),yes)
 VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 $(if $(HAVE_CCACHE),OBJCACHE=ccache)
-VERILATOR_PRIME := $(if $(HAVE_CCACHE),$(BUILD)/verilator-runtime/obj/Vtop)
+VERILATOR_PRIME := $(if $(HAVE_CCACHE),$(BUILD)/verilator-runtime/obj/Vtop $(BUILD)/verilator-runtime-timing/obj/Vtop)
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 
 # one Verilator run of test $(1) in folder $(2), with the cocotb filter $(1).FILTER.$(2) if one is set
@@ -153,15 +152,23 @@ test-$(1): $$($(1).RUN_TARGETS)
 endef
 $(foreach test,$(ALL_TESTS),$(eval $(call sim_test_target,$(test))))
 
-$(BUILD)/verilator-runtime/obj/Vtop: | $(COCOTB_ENV)
-	@mkdir -p $(@D)
-	@echo 'module kp_runtime; endmodule' > $(@D)/../kp_runtime.v
-	@[ -z "$(DRY_RUN)" ] || exit 0; . $(COCOTB_ENV) && \
-	verilator $(VERILATOR_BUILD_FLAGS) -Mdir $(@D) --top kp_runtime $(@D)/../kp_runtime.v \
-	  -LDFLAGS "-Wl,-rpath,$$COCOTB_LIB_DIR -L$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
-	  $$COCOTB_SHARE/lib/verilator/verilator.cpp > $(@D)/../build.log 2>&1 && \
-	$(MAKE) -s -C $(@D) -f Vtop.mk $(VERILATOR_MAKE_FLAGS) >> $(@D)/../build.log 2>&1 || \
-	echo "build  runtime  verilator  failed, see $(@D)/../build.log"
+# Verilator builds its runtime with or without timing support, as the design
+# needs, so one empty model is built each way.
+RUNTIME_SOURCE.verilator-runtime := module kp_runtime; endmodule
+RUNTIME_SOURCE.verilator-runtime-timing := module kp_runtime; initial \#1; endmodule
+
+define verilator_prime
+$(BUILD)/$(1)/obj/Vtop: | $(COCOTB_ENV)
+	@mkdir -p $$(@D)
+	@echo '$$(RUNTIME_SOURCE.$(1))' > $$(@D)/../kp_runtime.v
+	@[ -z "$$(DRY_RUN)" ] || exit 0; . $(COCOTB_ENV) && \
+	verilator $$(VERILATOR_BUILD_FLAGS) -Mdir $$(@D) --top kp_runtime $$(@D)/../kp_runtime.v \
+	  -LDFLAGS "-Wl,-rpath,$$$$COCOTB_LIB_DIR -L$$$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
+	  $$$$COCOTB_SHARE/lib/verilator/verilator.cpp > $$(@D)/../build.log 2>&1 && \
+	$$(MAKE) -s -C $$(@D) -f Vtop.mk $$(VERILATOR_MAKE_FLAGS) >> $$(@D)/../build.log 2>&1 || \
+	echo "build  $(1)  verilator  failed, see $$(@D)/../build.log"
+endef
+$(foreach prime,verilator-runtime verilator-runtime-timing,$(eval $(call verilator_prime,$(prime))))
 
 .PHONY: sim-tools
 sim-tools:
