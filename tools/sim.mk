@@ -203,5 +203,5 @@ test: $(RUN_ORDER) | sim-tools
 # writes the seconds of the last make test into the start order
 .PHONY: run-seconds
 run-seconds:
-	@$(PYTHON) tools/results.py --known $(KNOWN_ISSUES) --write-seconds $(RUN_SECONDS) $(ALL_RUNS) > /dev/null
+	@$(PYTHON) tools/results.py --known $(KNOWN_ISSUES) --write-seconds $(RUN_SECONDS) $(ALL_RUNS)
 	@echo "wrote $(RUN_SECONDS)"
