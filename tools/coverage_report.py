@@ -18,20 +18,27 @@ def fail(message):
     sys.exit(1)
 
 
-def runs(build, tests):
-    """Every declared test must have run, and every run must have left its data."""
+def runs(entries):
+    """Every run, given as TEST:SIMULATOR:FOLDER, must have left its data."""
     files = []
     problems = []
-    for test in tests:
-        folder = os.path.join(build, test, "verilator")
+    for spec in entries:
+        test, _, folder = spec.split(":", 2)
         if not os.path.exists(os.path.join(folder, "rc")):
-            problems.append(f"{test}: no Verilator run, run make test first")
+            problems.append(f"{test}: no Verilator run in {folder}, run make test first")
             continue
         data = os.path.join(folder, "coverage.dat")
         if not os.path.exists(data) or os.path.getsize(data) == 0:
             with open(os.path.join(folder, "rc")) as handle:
                 status = handle.read().strip()
-            problems.append(f"{test}: the run (exit {status}) left no coverage.dat")
+            problems.append(f"{test}: the run in {folder} (exit {status}) left no coverage.dat")
+            continue
+        # the merge passes over lines it cannot read, so they are refused here
+        with open(data, encoding="utf-8", errors="replace") as handle:
+            bad = next((number for number, text in enumerate(handle, 1)
+                        if text.strip() and not text.startswith("#") and not RECORD.match(text.rstrip("\n"))), None)
+        if bad:
+            problems.append(f"{test}: {data}:{bad}: line not understood")
             continue
         files.append(data)
     return files, problems
@@ -154,8 +161,7 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     inputs = sub.add_parser("inputs")
-    inputs.add_argument("--build", required=True)
-    inputs.add_argument("tests", nargs="*")
+    inputs.add_argument("runs", nargs="*")
     report = sub.add_parser("report")
     report.add_argument("merged")
     report.add_argument("--exclusions", required=True)
@@ -167,9 +173,9 @@ def main():
     args = parser.parse_args()
 
     if args.command == "inputs":
-        if not args.tests:
-            fail("no test is declared")
-        files, problems = runs(args.build, args.tests)
+        if not args.runs:
+            fail("no Verilator run is declared")
+        files, problems = runs(args.runs)
         for problem in problems:
             print(f"coverage: {problem}", file=sys.stderr)
         if problems:
