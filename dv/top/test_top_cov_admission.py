@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from kpcov import CovEnv, block_output, release_output
+from kpcov import CovEnv, block_output, pfc_kinds, release_output
 from kpenv import packets, regs, watchdog
 
 FILLER_PRIO = 7
@@ -43,15 +43,16 @@ async def qp_limit_lossy_and_lossless(dut):
         await ClockCycles(dut.clk, 200)
 
         model = env.model
-        if model.drop_stats[0]["QPLIMIT"] != 2:
-            env.error(f"the model drops {model.drop_stats[0]['QPLIMIT']} lossy frames at the QP limit, 2 expected")
-        if model.port_stats[0]["QP_LIMIT_MARK"] != 2:
-            env.error(f"the model counts {model.port_stats[0]['QP_LIMIT_MARK']} QP limit marks, 2 expected")
+        if model.drop_stats[env.qid(0)]["QPLIMIT"] != 2:
+            env.error(f"the model drops {model.drop_stats[env.qid(0)]['QPLIMIT']} lossy frames at the QP limit, "
+                      "2 expected")
+        if env.port_stats["QP_LIMIT_MARK"] != 2:
+            env.error(f"the model counts {env.port_stats['QP_LIMIT_MARK']} QP limit marks, 2 expected")
         forced = [record.outcome.meta.mark for record in records[5:]]
         if forced != [False, False, True, False]:
             env.error(f"the model marks the lossless frames {forced}")
-        for name, seen in (("QPLIMIT", await env.read64(regs.drop_stat(0, "QPLIMIT"))),
-                           ("QP_LIMIT_MARK", await env.read64(regs.port_stat(0, "QP_LIMIT_MARK")))):
+        for name, seen in (("QPLIMIT", await env.read64(regs.drop_stat(env.qid(0), "QPLIMIT"))),
+                           ("QP_LIMIT_MARK", await env.read64(regs.port_stat(env.port, "QP_LIMIT_MARK")))):
             env.log.info("%s reads %d with the host stalled", name, seen)
         lossy_entry = await env.qp_read(lossy_qp & 0xFFF)
         if lossy_entry.occ != limit:
@@ -81,7 +82,7 @@ async def qp_limit_lossy_and_lossless(dut):
 @cocotb.test()
 async def pool_under_each_alpha_sign(dut):
     """Lossy queues sharing a small pool with negative, zero and positive ALPHA, and floors with no pool."""
-    env = CovEnv(dut, seed=802)
+    env = CovEnv(dut, seed=802, port=1)
     # priority: (ALPHA field, FLOOR)
     queues = {0: (0x8, 0), 1: (0xE, 0), 2: (0x0, 0), 3: (0x2, 0), 4: (0x7, 0), 5: (0xF, 30), 6: (0x0, 20)}
     qpns = {prio: 0x000C00 + prio for prio in queues}
@@ -104,16 +105,17 @@ async def pool_under_each_alpha_sign(dut):
         await env.wait_mac()
         await ClockCycles(dut.clk, 200)
         model = env.model
-        for prio in queues:
-            queue = model.queues[prio]
-            env.log.info("priority %d: floor %d shared %d, %d pool drops", prio, queue.floor_used,
-                         queue.shared_used, model.drop_stats[prio]["POOL"])
-        if model.drop_stats[0]["POOL"] != 6:
+        queue_of = {prio: model.queues[env.qid(prio)] for prio in queues}
+        drops = {prio: model.drop_stats[env.qid(prio)]["POOL"] for prio in queues}
+        for prio, queue in queue_of.items():
+            env.log.info("port %d priority %d: floor %d shared %d, %d pool drops", env.port, prio, queue.floor_used,
+                         queue.shared_used, drops[prio])
+        if drops[0] != 6:
             env.error("the model admits a frame with ALPHA -8")
         for prio in (1, 2, 3):
-            if not model.queues[prio].shared_used or not model.drop_stats[prio]["POOL"]:
+            if not queue_of[prio].shared_used or not drops[prio]:
                 env.error(f"the model has no shared charge or no pool drop on priority {prio}")
-        if model.queues[5].floor_used != 24 or model.queues[6].floor_used != 20:
+        if queue_of[5].floor_used != 24 or queue_of[6].floor_used != 20:
             env.error("the model fills neither floor")
         await env.check_counters()
         await release_output(env)
@@ -128,7 +130,7 @@ async def pool_under_each_alpha_sign(dut):
                 psn += 1
         await env.wait_mac()
         await ClockCycles(dut.clk, 200)
-        if model.queues[6].floor_used != 20 or model.queues[2].occupancy:
+        if queue_of[6].floor_used != 20 or queue_of[2].occupancy:
             env.error("with no shared pool the model admits beyond the floor")
         await env.check_counters()
         await release_output(env)
@@ -140,7 +142,7 @@ async def pool_under_each_alpha_sign(dut):
 @cocotb.test()
 async def pool_shrunk_below_its_use(dut):
     """SHARED_POOL committed below the cells already shared leaves no free pool, never a wrapped one."""
-    env = CovEnv(dut, seed=803)
+    env = CovEnv(dut, seed=803, port=2)
     qpn = 0x000B11
 
     async def body():
@@ -174,7 +176,7 @@ async def pool_shrunk_below_its_use(dut):
 @cocotb.test()
 async def headroom_shared_by_a_port(dut):
     """Two lossless priorities of one port draw on one headroom pool; the second finds it used by the first."""
-    env = CovEnv(dut, seed=804)
+    env = CovEnv(dut, seed=804, port=3)
     qpn = 0x000B21
 
     async def body():
@@ -189,7 +191,7 @@ async def headroom_shared_by_a_port(dut):
         await env.wait_mac()
         await ClockCycles(dut.clk, 100)
         admitted = [record.outcome.admitted for record in records]
-        hdrm = [env.model.queues[prio].hdrm_used for prio in (1, 2)]
+        hdrm = [env.model.queues[env.qid(prio)].hdrm_used for prio in (1, 2)]
         if admitted != [True, True, True, False, True] or hdrm != [22, 7]:
             env.error(f"the model admits {admitted} with headroom {hdrm}")
         status = await env.read(regs.INT_STATUS)
@@ -197,8 +199,7 @@ async def headroom_shared_by_a_port(dut):
             env.error(f"INT_STATUS 0x{status:02x} without LOSSLESS_DROP")
         await env.write(regs.INT_STATUS, 0x3F)
         await release_output(env)
-        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += sum(1 for frame in env.pfc_frames if any(frame["times"]))
-        env.model.port_stats[0]["PFC_XON_FRAMES"] += sum(1 for frame in env.pfc_frames if not any(frame["times"]))
+        env.count_pfc(pfc_kinds(env.pfc_frames))
         await env.finish(qpns=(qpn,), expect_pfc=True)
 
     await watchdog(body(), 300000)
@@ -207,7 +208,7 @@ async def headroom_shared_by_a_port(dut):
 @cocotb.test()
 async def checks_in_their_order(dut):
     """An unknown QP is found before the QP limit, and the QP limit before the pool, on lossy and lossless queues."""
-    env = CovEnv(dut, seed=805)
+    env = CovEnv(dut, seed=805, port=0)
     lossy_qp, lossless_qp, unknown = 0x000B31, 0x000B32, 0x000B33
 
     async def body():
@@ -230,11 +231,11 @@ async def checks_in_their_order(dut):
         reasons = [record.outcome.reason for record in records[:4]]
         if reasons != ["unknown_qp", "QPLIMIT", "unknown_qp", "ok"] or not records[3].outcome.meta.mark:
             env.error(f"the model gives {reasons}")
-        if env.model.queues[1].hdrm_used != 3 * records[3].outcome.meta.cells:
-            env.error(f"the model holds {env.model.queues[1].hdrm_used} headroom cells")
+        hdrm = env.model.queues[env.qid(1)].hdrm_used
+        if hdrm != 3 * records[3].outcome.meta.cells:
+            env.error(f"the model holds {hdrm} headroom cells")
         await release_output(env)
-        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += sum(1 for frame in env.pfc_frames if any(frame["times"]))
-        env.model.port_stats[0]["PFC_XON_FRAMES"] += sum(1 for frame in env.pfc_frames if not any(frame["times"]))
+        env.count_pfc(pfc_kinds(env.pfc_frames))
         await env.finish(qpns=(lossy_qp, lossless_qp), expect_pfc=True)
 
     await watchdog(body(), 300000)
@@ -243,7 +244,7 @@ async def checks_in_their_order(dut):
 @cocotb.test()
 async def admits_by_pool_and_class(dut):
     """A hundred and more floor admits on a lossy and a lossless queue, with shared and headroom admits beside."""
-    env = CovEnv(dut, seed=806)
+    env = CovEnv(dut, seed=806, port=1)
     qpn = 0x000B41
     floors, shared, held = (0, 1), 2, 3
 
@@ -257,19 +258,18 @@ async def admits_by_pool_and_class(dut):
             for prio in floors + (shared, held):
                 await env.send(tagged(qpn, 64, psn, prio))
         await env.wait_pending(0)
-        stats = env.model.port_stats[0]
+        stats = env.port_stats
         env.log.info("%d frames admitted by the model", stats["ADMIT"])
-        if stats["ADMIT"] != 480 or not env.model.queues[held].xoff:
+        if stats["ADMIT"] != 480 or not env.model.queues[env.qid(held)].xoff:
             env.error(f"the model admits {stats['ADMIT']} of 480 frames")
 
         # a priority that stops being lossless leaves XOFF
-        await env.write(regs.port_reg(0, regs.P_CFG), (0x6 << 8) | (7 << 1))
+        await env.write(env.port_reg(regs.P_CFG), (0x6 << 8) | (7 << 1))
         await env.wait_pending(0)
         await env.send(tagged(qpn, 64, 500, held))
         await ClockCycles(dut.clk, 300)
-        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += sum(1 for frame in env.pfc_frames if any(frame["times"]))
-        env.model.port_stats[0]["PFC_XON_FRAMES"] += sum(1 for frame in env.pfc_frames if not any(frame["times"]))
-        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        env.count_pfc(pfc_kinds(env.pfc_frames))
+        kinds = pfc_kinds(env.pfc_frames)
         if kinds != ["xoff", "xon"]:
             env.error(f"PFC frames {kinds}")
         await env.finish(qpns=(qpn,), expect_pfc=True)

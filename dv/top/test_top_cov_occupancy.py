@@ -13,13 +13,16 @@ JUMBO = 9000
 async def qp_occupancy_saturates(dut):
     """Credits held while the host drains: the QP occupancy stops at 32,767, and the returns past it clamp."""
     env = CovEnv(dut, seed=831)
+    env.spread()
 
     async def body():
         await env.bring_up(qpns=(QPN,))
         env.credit_hold = True
         cells = -(-(JUMBO + 4) // 64)
         frames = OCC_MAX // cells + 3
+        # sixteen frames from each port in turn
         for psn in range(frames):
+            await env.move_to(psn // 16)
             await env.send(packets.roce_sized(QPN, JUMBO, psn=psn))
             if psn % 16 == 15:
                 await env.wait_pending(16)

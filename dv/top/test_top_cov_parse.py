@@ -52,6 +52,7 @@ def widest_header(ipv):
 async def classification_edges(dut):
     """IHL below 5, fragments, an IPv6 extension header, port 4791 on TCP or as source, and the widest headers."""
     env = CovEnv(dut, seed=911)
+    env.spread()
 
     async def body():
         await env.bring_up(qpns=(QPN,), port_regs={regs.P_CFG: DEFAULT_PRIO << 1, regs.P_MAX_FRAME: 2048})
@@ -59,9 +60,10 @@ async def classification_edges(dut):
         frames = [short_ihl(4), short_ihl(0), fragment(0, True), fragment(8, False), fragment(1, True),
                   hop_by_hop(), other_transport("tcp"), other_transport("source"), widest_header(4),
                   widest_header(6)]
+        # each frame on the next port
         records = []
-        for frame in frames:
-            records.append(await env.send(frame))
+        for turn, frame in enumerate(frames):
+            records.append(await env.send(frame, port=turn % env.num_ports))
         await env.wait_mac()
         kinds = [(record.outcome.forwarded, record.outcome.meta.roce if record.outcome.meta else None,
                   record.outcome.meta.cells if record.outcome.meta else None) for record in records]
@@ -72,9 +74,9 @@ async def classification_edges(dut):
             env.error("the model does not charge MAX_FRAME for IPv4 with a short IHL")
 
         # with DSCP trusted the widest headers take their priority from the IP header
-        await env.write(regs.port_reg(0, regs.P_CFG), (DEFAULT_PRIO << 1) | 1)
-        await env.send(widest_header(4))
-        await env.send(widest_header(6))
+        await env.write_ports(regs.P_CFG, (DEFAULT_PRIO << 1) | 1)
+        await env.send(widest_header(4), port=2 % env.num_ports)
+        await env.send(widest_header(6), port=3 % env.num_ports)
         await env.finish(qpns=(QPN,))
 
     await watchdog(body(), 300000)

@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from kpcov import TICK, CovEnv, block_output, check_interrupt, release_output
+from kpcov import TICK, CovEnv, block_output, check_interrupt, pfc_kinds, release_output
 from kpenv import packets, regs, watchdog
 
 QPN = 0x000F01
@@ -38,13 +38,8 @@ async def pause_queue(env, prio, psn):
     for index in range(3):
         await env.send(packets.roce_sized(QPN, 700, psn=psn + index, tags=((packets.TPID_CTAG, prio, 10),)))
     await env.wait_mac()
-    if not env.model.queues[prio].xoff:
-        env.error(f"priority {prio}: the model has the queue out of XOFF")
-
-
-def count_frames(env, kinds):
-    env.model.port_stats[0]["PFC_XOFF_FRAMES"] += kinds.count("xoff")
-    env.model.port_stats[0]["PFC_XON_FRAMES"] += kinds.count("xon")
+    if not env.model.queues[env.qid(prio)].xoff:
+        env.error(f"port {env.port} priority {prio}: the model has the queue out of XOFF")
 
 
 async def refresh_and_resume(env, prio, psn):
@@ -63,7 +58,7 @@ async def refresh_and_resume(env, prio, psn):
         env.error(f"priority {prio}: PFC frames {kinds}, four or more XOFF then one XON expected")
     if any(not REFRESH <= gap <= REFRESH + 100 for gap in spacing):
         env.error(f"priority {prio}: XOFF frames apart by {spacing}, REFRESH of {REFRESH}")
-    count_frames(env, kinds)
+    env.count_pfc(kinds)
 
 
 async def storm_and_exit(env, prio, psn):
@@ -81,7 +76,7 @@ async def storm_and_exit(env, prio, psn):
     waited = env.cycle - xoff_cycle
     if waited > (WATCHDOG_US + 3) * TICK:
         env.error(f"priority {prio}: no drop mode {waited} cycles after XOFF, watchdog of {WATCHDOG_US} us")
-    env.model.storm(0, prio)
+    env.model.storm(env.port, prio)
     for index in range(2):
         record = await env.send(packets.roce_sized(QPN, 300, psn=psn + 10 + index,
                                                    tags=((packets.TPID_CTAG, prio, 10),)))
@@ -94,7 +89,7 @@ async def storm_and_exit(env, prio, psn):
 
     # drop mode ends once the host has read the queue empty
     await release_output(env)
-    if env.model.queues[prio].drop_mode:
+    if env.model.queues[env.qid(prio)].drop_mode:
         env.error(f"priority {prio}: the model keeps drop mode with the queue empty")
     await env.send(packets.roce_sized(QPN, 300, psn=psn + 20, tags=((packets.TPID_CTAG, prio, 10),)))
     await env.wait_pending(0)
@@ -103,13 +98,14 @@ async def storm_and_exit(env, prio, psn):
     env.log.info("priority %d: storm PFC frames %s", prio, kinds)
     if not kinds or kinds[0] != "xoff" or kinds[-1] != "xon" or kinds.count("xon") != 1:
         env.error(f"priority {prio}: PFC frames {kinds} around the storm, XOFF then one XON expected")
-    count_frames(env, kinds)
+    env.count_pfc(kinds)
 
 
 @cocotb.test()
 async def every_priority_pause_and_storm(dut):
     """XOFF, refresh and XON, then storm entry and exit, on each of the eight priorities in turn."""
     env = CovEnv(dut, seed=821)
+    env.spread()
     cocotb.start_soon(env.watch_pfc())
 
     async def body():
@@ -120,14 +116,16 @@ async def every_priority_pause_and_storm(dut):
         await env.bring_up(qpns=(QPN,), shared_pool=3000, queue_regs=queue_regs,
                            port_regs={regs.P_REFRESH: REFRESH})
         for prio in range(8):
+            env.use_port(prio)
             filler_prio = 6 if prio == 7 else 7
-            await env.write(regs.port_reg(0, regs.P_CFG), (1 << (8 + prio)) | (filler_prio << 1))
-            await env.write(regs.port_reg(0, regs.P_PAUSE_QUANTA), quanta(prio))
+            await env.write(env.port_reg(regs.P_CFG), (1 << (8 + prio)) | (filler_prio << 1))
+            await env.write(env.port_reg(regs.P_PAUSE_QUANTA), quanta(prio))
             await env.write(regs.STRICT_MASK, 1 << filler_prio)
             await refresh_and_resume(env, prio, 100 * prio)
             await storm_and_exit(env, prio, 100 * prio + 50)
-            if env.model.drop_stats[prio]["DROPMODE"] != 2:
-                env.error(f"priority {prio}: the model drops {env.model.drop_stats[prio]['DROPMODE']} in drop mode")
+            drops = env.model.drop_stats[env.qid(prio)]["DROPMODE"]
+            if drops != 2:
+                env.error(f"port {env.port} priority {prio}: the model drops {drops} in drop mode")
             env.check()
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
@@ -137,7 +135,7 @@ async def every_priority_pause_and_storm(dut):
 @cocotb.test()
 async def zero_pause_quanta(dut):
     """With PAUSE_QUANTA of 0 an XOFF frame has its enable bit and time 0, and is still counted as XOFF."""
-    env = CovEnv(dut, seed=822)
+    env = CovEnv(dut, seed=822, port=1)
     cocotb.start_soon(env.watch_pfc())
     prio = 3
 
@@ -150,8 +148,8 @@ async def zero_pause_quanta(dut):
         await pause_queue(env, prio, 0)
         await ClockCycles(dut.clk, 2 * REFRESH + 200)
         paused = len(env.pfc_frames)
-        xoff_count = await env.read64(regs.port_stat(0, "PFC_XOFF_FRAMES"))
-        xon_count = await env.read64(regs.port_stat(0, "PFC_XON_FRAMES"))
+        xoff_count = await env.read64(regs.port_stat(env.port, "PFC_XOFF_FRAMES"))
+        xon_count = await env.read64(regs.port_stat(env.port, "PFC_XON_FRAMES"))
         if paused < 3 or xoff_count != paused or xon_count:
             env.error(f"{paused} PFC frames while paused, counted as {xoff_count} XOFF and {xon_count} XON")
         await release_output(env)
@@ -161,20 +159,20 @@ async def zero_pause_quanta(dut):
                 env.error(f"PFC frame {frame}, enable bit {prio} and no pause time expected")
         if len(env.pfc_frames) != paused + 1:
             env.error(f"{len(env.pfc_frames) - paused} PFC frames after the drain, one XON expected")
-        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += paused
-        env.model.port_stats[0]["PFC_XON_FRAMES"] += len(env.pfc_frames) - paused
+        env.port_stats["PFC_XOFF_FRAMES"] += paused
+        env.port_stats["PFC_XON_FRAMES"] += len(env.pfc_frames) - paused
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 400000)
 
 
 async def watch_requests(env, rises):
-    """Cycles at which pfc_req of port 0 rises."""
+    """Cycles at which pfc_req of the case's port rises."""
     dut = env.dut
     last = 0
     while True:
         await RisingEdge(dut.clk)
-        now = int(dut.pfc_req.value) & 1
+        now = int(dut.pfc_req.value) & env.port_bit
         if now and not last:
             rises.append(env.cycle)
         last = now
@@ -183,7 +181,7 @@ async def watch_requests(env, rises):
 @cocotb.test()
 async def xon_at_refresh_expiry(dut):
     """One priority leaves XOFF, by losing its CFG.LOSSLESS bit, at cycles around the refresh expiry of another."""
-    env = CovEnv(dut, seed=823)
+    env = CovEnv(dut, seed=823, port=2)
     cocotb.start_soon(env.watch_pfc())
     rises = []
     cocotb.start_soon(watch_requests(env, rises))
@@ -214,18 +212,18 @@ async def xon_at_refresh_expiry(dut):
         trials = []
         for offset in offsets:
             if offset != offsets[0]:
-                await env.write(regs.port_reg(0, regs.P_CFG), cfg((held, leaving)))
+                await env.write(env.port_reg(regs.P_CFG), cfg((held, leaving)))
                 await env.send(tagged(leaving, 300, psn))
                 psn += 1
                 await env.wait_mac()
-            if not env.model.queues[leaving].xoff:
+            if not env.model.queues[env.qid(leaving)].xoff:
                 env.error(f"offset {offset}: the model has priority {leaving} out of XOFF")
             await ClockCycles(dut.clk, 2 * REFRESH + 100)
             period = rises[-1] - rises[-2]
             target = rises[-1] + period + offset
             start = len(env.pfc_frames)
             await ClockCycles(dut.clk, target - env.cycle)
-            await env.write(regs.port_reg(0, regs.P_CFG), cfg((held,)))
+            await env.write(env.port_reg(regs.P_CFG), cfg((held,)))
             await ClockCycles(dut.clk, REFRESH + 200)
             frames = env.pfc_frames[start:]
             xon = [frame for frame in frames if frame["enables"] >> leaving & 1 and not frame["times"][leaving]]
@@ -244,10 +242,10 @@ async def xon_at_refresh_expiry(dut):
             env.error(f"PFC frames {max(gaps)} cycles apart with priority {held} in XOFF")
         await release_output(env)
         await ClockCycles(dut.clk, 300)
-        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        kinds = pfc_kinds(env.pfc_frames)
         if kinds[paused:] != ["xon"]:
             env.error(f"PFC frames {kinds[paused:]} after the drain, one XON expected")
-        count_frames(env, kinds)
+        env.count_pfc(kinds)
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 800000)
@@ -256,7 +254,7 @@ async def xon_at_refresh_expiry(dut):
 @cocotb.test()
 async def request_held_for_grant(dut):
     """A grant with no request is ignored; a crossing while a request waits for its grant rides in that frame."""
-    env = CovEnv(dut, seed=824)
+    env = CovEnv(dut, seed=824, port=3)
     cocotb.start_soon(env.watch_pfc())
     first, second = 3, 4
     pause = 0x0333
@@ -277,12 +275,12 @@ async def request_held_for_grant(dut):
         # grants with pfc_req low
         for gap in (3, 17, 40):
             await ClockCycles(dut.clk, gap)
-            dut.pfc_gnt.value = 1
+            dut.pfc_gnt.value = env.port_bit
             await RisingEdge(dut.clk)
             dut.pfc_gnt.value = 0
         for _ in range(100):
             await RisingEdge(dut.clk)
-            if int(dut.pfc_tvalid.value) & 1:
+            if int(dut.pfc_tvalid.value):
                 env.error("pfc_tvalid rose after a grant with no request")
                 break
 
@@ -312,7 +310,7 @@ async def request_held_for_grant(dut):
                 env.error(f"no XON of priority {prio} after the drain")
         if not later or any(later[-1]["times"]):
             env.error(f"PFC frames after the drain {later}, the last without XOFF expected")
-        count_frames(env, ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames])
+        env.count_pfc(pfc_kinds(env.pfc_frames))
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 400000)
@@ -329,7 +327,7 @@ def slow_host(interval):
 @cocotb.test()
 async def storm_only_without_reads(dut):
     """A queue held in XOFF while the host keeps reading from it never enters drop mode; once reads stop it does."""
-    env = CovEnv(dut, seed=825)
+    env = CovEnv(dut, seed=825, port=0)
     cocotb.start_soon(env.watch_pfc())
     prio = 6
     watchdog_us = 3
@@ -354,9 +352,9 @@ async def storm_only_without_reads(dut):
             used.append((env.cycle, await env.read(regs.BUF_USED), await env.read(regs.CHARGED)))
         env.log.info("%d packets delivered while slow; (cycle, BUF_USED, CHARGED) went from %s to %s",
                      env.received, used[0], used[-1])
-        if storms or not env.model.queues[prio].xoff:
+        if storms or not env.model.queues[env.qid(prio)].xoff:
             env.error(f"STORM {storms} {env.cycle - start} cycles into reads of a beat every 40 cycles, "
-                      f"model XOFF {env.model.queues[prio].xoff}")
+                      f"model XOFF {env.model.queues[env.qid(prio)].xoff}")
 
         # no reads at all
         env.host.clear_pause_generator()
@@ -368,7 +366,7 @@ async def storm_only_without_reads(dut):
                 break
         if env.cycle - start > (watchdog_us + 3) * TICK:
             env.error(f"no drop mode {env.cycle - start} cycles after the host stopped")
-        env.model.storm(0, prio)
+        env.model.storm(env.port, prio)
         await check_interrupt(env, regs.INT_STORM, "STORM")
 
         # an unknown QP is found before drop mode
@@ -379,10 +377,10 @@ async def storm_only_without_reads(dut):
         if (unknown.outcome.reason, known.outcome.reason) != ("unknown_qp", "DROPMODE"):
             env.error(f"the model gives {unknown.outcome.reason} and {known.outcome.reason} in drop mode")
         await release_output(env)
-        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        kinds = pfc_kinds(env.pfc_frames)
         if kinds != ["xoff", "xon"]:
             env.error(f"PFC frames {kinds}, one XOFF and the XON of drop mode expected")
-        count_frames(env, kinds)
+        env.count_pfc(kinds)
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 400000)
@@ -391,7 +389,7 @@ async def storm_only_without_reads(dut):
 @cocotb.test()
 async def pause_fields_changed_in_xoff(dut):
     """PAUSE_QUANTA and the MAC address written while a priority stays in XOFF appear in the next refresh."""
-    env = CovEnv(dut, seed=826)
+    env = CovEnv(dut, seed=826, port=1)
     cocotb.start_soon(env.watch_pfc())
     prio = 1
     settings = ((0x0100, 0x02AABBCCDD01), (0x0200, 0x02AABBCCDD02), (0xFFFF, 0x0E1122334455))
@@ -406,9 +404,9 @@ async def pause_fields_changed_in_xoff(dut):
                            global_regs={regs.STRICT_MASK: 1 << 7})
         seen = []
         for index, (quanta_value, mac) in enumerate(settings):
-            await env.write(regs.port_reg(0, regs.P_PAUSE_QUANTA), quanta_value)
-            await env.write(regs.port_reg(0, regs.P_MAC_LO), mac & 0xFFFFFFFF)
-            await env.write(regs.port_reg(0, regs.P_MAC_HI), mac >> 32)
+            await env.write(env.port_reg(regs.P_PAUSE_QUANTA), quanta_value)
+            await env.write(env.port_reg(regs.P_MAC_LO), mac & 0xFFFFFFFF)
+            await env.write(env.port_reg(regs.P_MAC_HI), mac >> 32)
             if index == 0:
                 await pause_queue(env, prio, 0)
             start = len(env.pfc_frames)
@@ -423,7 +421,7 @@ async def pause_fields_changed_in_xoff(dut):
             env.error(f"PFC frames after each change: {seen}")
         await release_output(env)
         await ClockCycles(dut.clk, 300)
-        count_frames(env, ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames])
+        env.count_pfc(pfc_kinds(env.pfc_frames))
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 300000)

@@ -78,7 +78,7 @@ async def rollback_after_qp_removed(dut):
         model.int_status = 0
         await env.write(regs.INT_STATUS, 0x3F)
         await env.finish(qpns=(removed_qp, successor))
-        if model.port_stats[0]["DROP_ICRC"] != 3 or model.port_stats[0]["DROP_UNKNOWN_QP"] != 1:
+        if env.port_stats["DROP_ICRC"] != 3 or env.port_stats["DROP_UNKNOWN_QP"] != 1:
             env.error("the model does not see the three ICRC failures and the unknown QP")
         env.check()
 
@@ -88,7 +88,7 @@ async def rollback_after_qp_removed(dut):
 @cocotb.test()
 async def cnp_fifo_full(dut):
     """CNP requests while cnp_tready is low fill the FIFO; the rest are dropped and leave their QP entries as they were."""
-    env = CovEnv(dut, seed=812)
+    env = CovEnv(dut, seed=812, port=1)
     qpns = tuple(0x000E00 + index for index in range(2 * CNP_FIFO_DEPTH))
 
     async def body():
@@ -102,7 +102,7 @@ async def cnp_fifo_full(dut):
 
         # the model has no FIFO, so the requests past its depth become drops here
         model = env.model
-        stats = model.port_stats[0]
+        stats = env.port_stats
         dropped = model.cnp_requests[CNP_FIFO_DEPTH:]
         del model.cnp_requests[CNP_FIFO_DEPTH:]
         for qpn, _ in dropped:
@@ -136,7 +136,7 @@ async def cnp_fifo_full(dut):
 @cocotb.test()
 async def credit_return_during_clear(dut):
     """Credit returns accepted during the QP memory clear find cleared entries and count as unknown."""
-    env = CovEnv(dut, seed=813)
+    env = CovEnv(dut, seed=813, port=2)
     qpn = 0x000A10
 
     async def body():
@@ -168,7 +168,7 @@ async def credit_return_during_clear(dut):
 @cocotb.test()
 async def generation_wraps(dut):
     """Eighteen removals and installs, and a new tag, step the 4-bit generation through its wrap."""
-    env = CovEnv(dut, seed=814)
+    env = CovEnv(dut, seed=814, port=3)
     qpn = 0x000A31
 
     async def body():
@@ -193,7 +193,7 @@ async def generation_wraps(dut):
 @cocotb.test()
 async def override_changed_during_frame(dut):
     """A priority override written after a frame's admission leaves that frame on the priority it was admitted with."""
-    env = CovEnv(dut, seed=815)
+    env = CovEnv(dut, seed=815, port=0)
     qpn = 0x000A41
 
     async def body():

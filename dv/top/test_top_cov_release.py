@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from kpcov import CovEnv, release_output
+from kpcov import CovEnv, pfc_kinds, release_output
 from kpenv import packets, regs, watchdog
 
 QPN = 0x000F71
@@ -32,7 +32,7 @@ async def stalled(env, shared_pool, max_frame=9216):
 async def settle(env, record=None):
     await env.wait_mac()
     await ClockCycles(env.dut.clk, 200)
-    queue = env.model.queues[PRIO]
+    queue = env.model.queues[env.qid(PRIO)]
     return (queue.floor_used, queue.shared_used)
 
 
@@ -64,7 +64,7 @@ async def rollback_release_order(dut):
 @cocotb.test()
 async def surplus_release_order(dut):
     """The surplus charge of a frame that is not IP leaves the shared pool before the floor."""
-    env = CovEnv(dut, seed=902)
+    env = CovEnv(dut, seed=902, port=1)
 
     async def body():
         await stalled(env, shared_pool=10, max_frame=1024)
@@ -88,11 +88,11 @@ async def surplus_release_order(dut):
 @cocotb.test()
 async def headroom_released_first(dut):
     """A failed frame charged to headroom gives it back first, so its queue leaves XOFF with shared cells held."""
-    env = CovEnv(dut, seed=903)
+    env = CovEnv(dut, seed=903, port=2)
     cocotb.start_soon(env.watch_pfc())
     prio = 2
     changes = []
-    env.model.pfc_listener = lambda port, queue_prio, state: changes.append((queue_prio, state))
+    env.model.pfc_listener = lambda port, queue_prio, state: changes.append((port, queue_prio, state))
 
     async def body():
         await env.bring_up(qpns=(QPN,), shared_pool=8, alpha=0,
@@ -111,10 +111,11 @@ async def headroom_released_first(dut):
         await settle(env)
         record = await env.send(tagged(740, 2, prio=prio, bad_icrc=True))
         await settle(env)
-        queue = env.model.queues[prio]
-        if not record.outcome.admitted or changes != [(prio, True), (prio, False)] or queue.shared_used != 8:
+        queue = env.model.queues[env.qid(prio)]
+        if not record.outcome.admitted or changes != [(env.port, prio, True), (env.port, prio, False)] or \
+                queue.shared_used != 8:
             env.error(f"the model's XOFF changes {changes}, queue {queue}")
-        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        kinds = pfc_kinds(env.pfc_frames)
         if kinds != ["xoff", "xon"]:
             env.error(f"PFC frames {kinds}: XOFF at the headroom charge and XON at its release expected")
 
@@ -123,11 +124,10 @@ async def headroom_released_first(dut):
         await settle(env)
         await release_output(env)
         await ClockCycles(dut.clk, 300)
-        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        kinds = pfc_kinds(env.pfc_frames)
         if kinds != ["xoff", "xon", "xoff", "xon"]:
             env.error(f"PFC frames {kinds} after the drain")
-        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += kinds.count("xoff")
-        env.model.port_stats[0]["PFC_XON_FRAMES"] += kinds.count("xon")
+        env.count_pfc(kinds)
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 300000)

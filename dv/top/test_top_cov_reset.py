@@ -8,17 +8,20 @@ QPN = 0x000F41
 LOSSLESS_PRIO = 1
 
 
-async def wait_for(env, signal, limit=2000):
+async def wait_for(env, signal, limit=2000, bit=None):
+    """Waits for the case's port's bit of a per-port signal, or for the given bit."""
+    bit = env.port_bit if bit is None else bit
     for _ in range(limit):
         await RisingEdge(env.dut.clk)
-        if int(signal.value) & 1:
+        if int(signal.value) & bit:
             return True
     env.error(f"{signal._name} never rose")
     return False
 
 
-async def reset_and_recover(env, release=()):
-    """Reset now, drop the inputs the test held across it, and check the block comes back empty."""
+async def reset_and_recover(env, release=(), turn=None):
+    """Reset now, drop the inputs the test held across it, and check the block comes back empty, with its
+    traffic on the port of the given turn from then on."""
     dut = env.dut
 
     async def drop_inputs():
@@ -28,6 +31,8 @@ async def reset_and_recover(env, release=()):
 
     cocotb.start_soon(drop_inputs())
     await env.reset()
+    if turn is not None:
+        env.use_port(turn)
     if hasattr(env.pfc, "pause"):
         env.pfc.pause = False
     else:
@@ -68,26 +73,26 @@ async def reset_with_outputs_pending(dut):
         for psn in range(4):
             await env.send(packets.roce_sized(QPN, 3000, psn=psn))
         await env.wait_mac()
-        if await wait_for(env, dut.host_tvalid):
+        if await wait_for(env, dut.host_tvalid, bit=1):
             used = await env.read(regs.BUF_USED)
             env.log.info("reset with the host output valid and %d cells buffered", used)
-        await reset_and_recover(env)
+        await reset_and_recover(env, turn=1)
 
         # a CNP request that cnp_tready does not take
         env.cnp_ready_busy = 1.0
         await env.send(packets.roce_sized(QPN, 300, psn=10, ecn=3))
-        await wait_for(env, dut.cnp_tvalid)
-        await reset_and_recover(env)
+        await wait_for(env, dut.cnp_tvalid, bit=1)
+        await reset_and_recover(env, turn=2)
 
         # a credit return held valid over the reset edge
         env.credit_hold = True
         dut.cr_tdata.value = (1 << 32) | (1 << 24) | QPN
         dut.cr_tvalid.value = 1
         await ClockCycles(dut.clk, 3)
-        await reset_and_recover(env, release=(dut.cr_tvalid,))
+        await reset_and_recover(env, release=(dut.cr_tvalid,), turn=3)
 
         # a read address and then a write address with its data offered at the reset edge
-        for names in (("s_axil_arvalid",), ("s_axil_awvalid", "s_axil_wvalid")):
+        for turn, names in ((0, ("s_axil_arvalid",)), (1, ("s_axil_awvalid", "s_axil_wvalid"))):
             dut.s_axil_araddr.value = regs.STATUS
             dut.s_axil_awaddr.value = regs.STRICT_MASK
             dut.s_axil_wdata.value = 0xFF
@@ -96,7 +101,7 @@ async def reset_with_outputs_pending(dut):
             for signal in signals:
                 signal.value = 1
             await RisingEdge(dut.clk)
-            await reset_and_recover(env, release=signals)
+            await reset_and_recover(env, release=signals, turn=turn)
             strict = await env.read(regs.STRICT_MASK)
             if strict:
                 env.error(f"STRICT_MASK reads 0x{strict:02x} after reset")
@@ -107,7 +112,7 @@ async def reset_with_outputs_pending(dut):
 @cocotb.test()
 async def reset_with_pfc_frame_out(dut):
     """Reset while an XOFF frame is held by pfc_tready low."""
-    env = CovEnv(dut, seed=852)
+    env = CovEnv(dut, seed=852, port=1)
 
     async def body():
         await env.bring_up(qpns=(QPN,), queue_regs={(LOSSLESS_PRIO, regs.Q_XOFF): 20},
@@ -117,7 +122,7 @@ async def reset_with_pfc_frame_out(dut):
         if hasattr(env.pfc, "pause"):
             env.pfc.pause = True
         else:
-            dut.pfc_tready.value = 0
+            dut.pfc_tready.value = ((1 << env.num_ports) - 1) & ~env.port_bit
         await block_output(env)
         for psn in range(3):
             await env.send(packets.roce_sized(QPN, 700, psn=psn, tags=((packets.TPID_CTAG, LOSSLESS_PRIO, 3),)))
@@ -131,7 +136,7 @@ async def reset_with_pfc_frame_out(dut):
 @cocotb.test()
 async def reset_during_qp_clear(dut):
     """A second reset in the middle of the QP memory clear restarts the clear."""
-    env = CovEnv(dut, seed=853)
+    env = CovEnv(dut, seed=853, port=2)
 
     async def body():
         await env.bring_up(qpns=(QPN,))

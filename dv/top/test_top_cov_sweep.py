@@ -12,10 +12,13 @@ SWEEP_CYCLES = 4096 * 64
 async def cnp_recent_cleared_by_sweep(dut):
     """CNP_RECENT of entries spread over the QP memory is cleared within one sweep once their interval has passed."""
     env = CovEnv(dut, seed=861)
+    env.spread()
 
     async def body():
         await env.bring_up(qpns=QPNS, global_regs={regs.CNP_INTERVAL: 1})
+        # a quarter of the entries from each port
         for psn, qpn in enumerate(QPNS):
+            await env.move_to(4 * psn // len(QPNS))
             await env.send(packets.roce_sized(qpn, 200, psn=psn, ecn=3))
         await env.wait_pending(0)
         if len(env.model.cnp_requests) != len(QPNS):
@@ -32,6 +35,7 @@ async def cnp_recent_cleared_by_sweep(dut):
                 env.error(f"QP 0x{qpn:06x} keeps CNP_RECENT one sweep after its interval")
             env.model.qps[qpn & 0xFFF].cnp_recent = False
         for psn, qpn in enumerate(QPNS):
+            await env.move_to(4 * psn // len(QPNS) + 1)
             await env.send(packets.roce_sized(qpn, 200, psn=100 + psn, ecn=3))
         await env.finish(qpns=QPNS)
         if len(env.model.cnp_requests) != 2 * len(QPNS):

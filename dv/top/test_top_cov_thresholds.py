@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from kpcov import CovEnv, block_output, release_output
+from kpcov import CovEnv, block_output, pfc_kinds, release_output
 from kpenv import packets, regs, watchdog
 
 QPN = 0x000F61
@@ -33,20 +33,20 @@ async def xoff_at_its_threshold(dut):
             await env.send(tagged(length, psn, prio))
             await env.wait_mac()
             await ClockCycles(dut.clk, 100)
-            queue = env.model.queues[prio]
+            queue = env.model.queues[env.qid(prio)]
             expected = 1 if queue.xoff else 0
             if len(env.pfc_frames) != expected:
                 env.error(f"occupancy {queue.occupancy} against {floor + xoff}: {len(env.pfc_frames)} PFC frames, "
                           f"{expected} expected")
-        if not env.model.queues[prio].xoff or env.model.queues[prio].occupancy != floor + xoff + 2:
-            env.error(f"the model ends at {env.model.queues[prio]}")
+        queue = env.model.queues[env.qid(prio)]
+        if not queue.xoff or queue.occupancy != floor + xoff + 2:
+            env.error(f"the model ends at {queue}")
         await release_output(env)
         await ClockCycles(dut.clk, 300)
-        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        kinds = pfc_kinds(env.pfc_frames)
         if kinds != ["xoff", "xon"]:
             env.error(f"PFC frames {kinds}")
-        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += kinds.count("xoff")
-        env.model.port_stats[0]["PFC_XON_FRAMES"] += kinds.count("xon")
+        env.count_pfc(kinds)
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 300000)
@@ -55,7 +55,7 @@ async def xoff_at_its_threshold(dut):
 @cocotb.test()
 async def ecn_judgements_at_their_bounds(dut):
     """Queue depths below, at and above ECN_MIN and ECN_MAX, then QP occupancies across the QP slope."""
-    env = CovEnv(dut, seed=882)
+    env = CovEnv(dut, seed=882, port=1)
     prio = 0
 
     async def body():
@@ -78,7 +78,7 @@ async def ecn_judgements_at_their_bounds(dut):
         # the QP judgement alone, across its slope
         env.credit_hold = True
         for offset, value in ((regs.Q_ECN_MIN, 0x7FFF), (regs.Q_ECN_MAX, 0x7FFF)):
-            await env.write(regs.queue_reg(0, prio, offset), value)
+            await env.write(env.queue_reg(prio, offset), value)
         await env.write(regs.QP_ECN_MIN, 6)
         await env.write(regs.QP_ECN_MAX, 30)
         await env.write(regs.QP_ECN_SLOPE, 0x1800)
@@ -99,7 +99,7 @@ async def ecn_judgements_at_their_bounds(dut):
 @cocotb.test()
 async def lfsr_steps_only_on_admitted_ect(dut):
     """ECT frames dropped for an unknown QP, the QP limit or the pool do not step the port's LFSR; admitted ones do."""
-    env = CovEnv(dut, seed=883)
+    env = CovEnv(dut, seed=883, port=2)
     limited, unknown = QPN + 1, QPN + 2
     pool_prio = 4
 
@@ -124,8 +124,9 @@ async def lfsr_steps_only_on_admitted_ect(dut):
                 await env.send(packets.roce_sized(QPN, 64, psn=200 + index, ecn=ecn, bad_icrc=True))
         await env.wait_mac()
         marks = [int(record.outcome.meta.mark) for record in records]
-        stats = env.model.port_stats[0]
-        drops = (stats["DROP_UNKNOWN_QP"], env.model.drop_stats[0]["QPLIMIT"], env.model.drop_stats[pool_prio]["POOL"])
+        stats = env.port_stats
+        drops = (stats["DROP_UNKNOWN_QP"], env.model.drop_stats[env.qid(0)]["QPLIMIT"],
+                 env.model.drop_stats[env.qid(pool_prio)]["POOL"])
         env.log.info("model marks %s, drops %s", "".join(map(str, marks)), drops)
         if drops != (40, 40, 40) or not 5 < sum(marks) < 35:
             env.error(f"the model's drops {drops} and marks {marks} do not test the LFSR")
@@ -146,7 +147,7 @@ def ipv4_header_valid(frame, l3off):
 @cocotb.test()
 async def ce_rewrite_under_tags_and_options(dut):
     """Marked frames with zero to two tags, IPv4 options and IPv6 are delivered with CE and a valid IPv4 checksum."""
-    env = CovEnv(dut, seed=884)
+    env = CovEnv(dut, seed=884, port=3)
 
     async def body():
         await env.bring_up(qpns=(QPN,), queue_regs={(0, regs.Q_ECN_MIN): 0, (0, regs.Q_ECN_MAX): 0},
@@ -186,7 +187,7 @@ async def ce_rewrite_under_tags_and_options(dut):
 @cocotb.test()
 async def qp_judgement_only_for_known_qps(dut):
     """With the QP thresholds at zero, ECT RoCEv2 frames of a known QP are marked and ECT frames of other kinds are not."""
-    env = CovEnv(dut, seed=885)
+    env = CovEnv(dut, seed=885, port=0)
 
     async def body():
         await env.bring_up(qpns=(QPN,), global_regs={regs.QP_ECN_MIN: 0, regs.QP_ECN_MAX: 0})

@@ -14,7 +14,7 @@ async def disable_in_frame(env, frame, after_beats):
     while env.mac_record is not record:
         await RisingEdge(env.dut.clk)
     await ClockCycles(env.dut.clk, after_beats)
-    await env.write(regs.CTRL, env.model.regs[regs.CTRL] & ~1)
+    await env.write(regs.CTRL, env.model.regs[regs.CTRL] & ~env.port_bit)
     env.port_up = False
     if env.mac_record is not record:
         env.error("the port was disabled after the frame's last beat")
@@ -28,20 +28,25 @@ async def disable_in_frame(env, frame, after_beats):
 async def port_disabled_after_admission(dut):
     """A port disabled inside admitted frames ends them with no counter and gives back their cells and charges."""
     env = CovEnv(dut, seed=841)
+    env.spread()
 
     async def body():
         await env.bring_up(qpns=(QPN,))
         await env.send(packets.roce_sized(QPN, 1000, psn=1))
         await env.wait_pending(0)
-        admits = env.model.port_stats[0]["ADMIT"]
-        await disable_in_frame(env, packets.roce_sized(QPN, JUMBO, psn=2), 40)
-        await disable_in_frame(env, packets.udp_sized(JUMBO, seed=3), 60)
-        if env.model.port_stats[0]["ADMIT"] != admits + 2:
-            env.error("the model does not admit the two cut frames")
+
+        # the two frames on two ports, each disabled alone
+        for turn, frame, after_beats in ((0, packets.roce_sized(QPN, JUMBO, psn=2), 40),
+                                         (1, packets.udp_sized(JUMBO, seed=3), 60)):
+            env.use_port(turn)
+            admits = env.port_stats["ADMIT"]
+            await disable_in_frame(env, frame, after_beats)
+            if env.port_stats["ADMIT"] != admits + 1:
+                env.error(f"the model does not admit the frame cut on port {env.port}")
         await env.check_counters()
         await env.check_idle_state(qpns=(QPN,))
         for psn in range(3, 8):
-            await env.send(packets.roce_sized(QPN, 500 * psn, psn=psn))
+            await env.send(packets.roce_sized(QPN, 500 * psn, psn=psn), port=psn % env.num_ports)
         await env.send(packets.udp_sized(300, seed=9))
         await env.finish(qpns=(QPN,))
 
@@ -52,6 +57,7 @@ async def port_disabled_after_admission(dut):
 async def lossless_verdicts_and_outcomes(dut):
     """Every failed check, an unknown QP, floor and shared admissions under each ALPHA sign, on lossless queues."""
     env = CovEnv(dut, seed=842)
+    env.spread()
     unknown = QPN + 1
     # priority: (ALPHA field, FLOOR)
     queues = {0: (0x0, 0), 1: (0xE, 0), 2: (0x2, 0), 3: (0x0, 60)}
@@ -83,7 +89,8 @@ async def lossless_verdicts_and_outcomes(dut):
             lambda prio: env.send(packets.set_ip_length(packets.udp_sized(300), 14, -3)),
             lambda prio: env.send(packets.roce_sized(unknown, 300, psn=6, tags=((packets.TPID_CTAG, prio, 7),))),
         ]
-        for prio in (0, 3):
+        for turn, prio in ((1, 0), (2, 3)):
+            env.use_port(turn)
             for case in cases:
                 record = await case(prio)
                 await env.send(tagged(prio, 100, psn))
@@ -92,6 +99,7 @@ async def lossless_verdicts_and_outcomes(dut):
                 if record.outcome.forwarded:
                     env.error(f"the model forwards a failing frame: {record.outcome.reason}")
         await env.wait_pending(0)
+        env.use_port(3)
         await disable_in_frame(env, tagged(1, 3990, 50), 30)
         for prio in queues:
             await env.send(tagged(prio, 800, psn))
@@ -104,7 +112,7 @@ async def lossless_verdicts_and_outcomes(dut):
 @cocotb.test()
 async def failed_frames_marked_and_notified(dut):
     """Frames that arrive with CE, or are marked, and then fail a check still request a CNP and count their mark."""
-    env = CovEnv(dut, seed=843)
+    env = CovEnv(dut, seed=843, port=2)
     qpns = tuple(QPN + 0x10 + index for index in range(8))
 
     async def body():
@@ -140,7 +148,8 @@ async def failed_frames_marked_and_notified(dut):
 @cocotb.test()
 async def first_failing_check_counts(dut):
     """A frame failing several checks is counted once, for the first failing check in the table's order."""
-    env = CovEnv(dut, seed=844)
+    env = CovEnv(dut, seed=844, port=3)
+    env.spread()
 
     async def body():
         await env.bring_up(qpns=(QPN,), port_regs={regs.P_MAX_FRAME: 2000})
@@ -155,6 +164,7 @@ async def first_failing_check_counts(dut):
             (bytes(packets.udp_sized(60))[:50] + bytes(4), True, "runt"),
         ]
         for frame, fcs_error, reason in cases:
+            env.use_port(env.port + 1)
             record = await env.send(frame, fcs_error=fcs_error)
             await env.send(good)
             await env.wait_mac()

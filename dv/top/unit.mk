@@ -139,7 +139,7 @@ top_qchannel.SIGNOFF := yes
 top_kp4_qchannel.SIGNOFF := yes
 
 # admission outcomes, QP removal under rollback, the CNP FIFO and PFC on every priority,
-# with traffic on port 0 of either build
+# with the traffic of each case, or of each part of it, on one port picked in turn
 COV_TOP_TESTS := cov_admission cov_qp cov_pfc cov_verdicts cov_reset cov_limits cov_thresholds cov_strobes cov_release cov_parse
 
 TESTS += $(addprefix top_,$(COV_TOP_TESTS)) $(addprefix top_kp4_,$(COV_TOP_TESTS))
