@@ -68,11 +68,11 @@ class EveryPortMac:
 
 
 class CovEnv(KpEnv):
-    """KpEnv on either build, with the traffic of a case, or of each part of it, on one port.
+    """KpEnv on either build, with the traffic of a case on the port of its turn.
 
-    In KP4 the case picks its port in turn (port modulo four), the other ports stay idle, and a port runs at
-    its 25 Gb/s. A case whose parts move from port to port calls spread() before bring_up, so that every port
-    is configured and enabled alike, and use_port() before each part."""
+    In KP4 a case, or each part of it, runs on a port picked in turn (the turn modulo four), and a port runs at
+    its 25 Gb/s. A case whose parts move between ports calls spread() before bring_up, so that every port is
+    configured and enabled alike."""
 
     def __init__(self, dut, seed, port=0):
         num_ports = len(dut.mac_rx_tvalid)

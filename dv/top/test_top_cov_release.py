@@ -20,6 +20,10 @@ async def stalled(env, shared_pool, max_frame=9216):
                        queue_regs={(PRIO, regs.Q_FLOOR): FLOOR, (FILLER_PRIO, regs.Q_FLOOR): 400},
                        port_regs={regs.P_CFG: PRIO << 1, regs.P_MAX_FRAME: max_frame},
                        global_regs={regs.STRICT_MASK: 1 << FILLER_PRIO})
+    await stall(env, max_frame)
+
+
+async def stall(env, max_frame):
     env.host.pause = True
     env.credit_hold = True
     # two fillers, so the host output never runs out of the strict priority's cells
@@ -65,21 +69,28 @@ async def rollback_release_order(dut):
 async def surplus_release_order(dut):
     """The surplus charge of a frame that is not IP leaves the shared pool before the floor."""
     env = CovEnv(dut, seed=902, port=1)
+    env.spread()
 
     async def body():
         await stalled(env, shared_pool=10, max_frame=1024)
-        await env.send(tagged(200, 1))
-        await settle(env)
-        # charged 16 cells, 6 to the floor and 10 shared, and holds 4, so 12 go back
-        record = await env.send(packets.raw_l2(200, seed=2))
-        state = await settle(env)
-        if not record.outcome.forwarded or state != (8, 0):
-            env.error(f"the model's floor and shared use {state} after the surplus")
-        record = await env.send(tagged(740, 3))
-        await settle(env)
-        if not record.outcome.forwarded:
-            env.error("the model drops the frame after the surplus release")
-        await release_output(env)
+
+        # in KP4 once more on a second port, with the host stalled again
+        for turn in dict.fromkeys(turn % env.num_ports for turn in (1, 3)):
+            if turn != env.port:
+                await env.move_to(turn)
+                await stall(env, max_frame=1024)
+            await env.send(tagged(200, 1))
+            await settle(env)
+            # charged 16 cells, 6 to the floor and 10 shared, and holds 4, so 12 go back
+            record = await env.send(packets.raw_l2(200, seed=2))
+            state = await settle(env)
+            if not record.outcome.forwarded or state != (8, 0):
+                env.error(f"port {env.port}: the model's floor and shared use {state} after the surplus")
+            record = await env.send(tagged(740, 3))
+            await settle(env)
+            if not record.outcome.forwarded:
+                env.error(f"port {env.port}: the model drops the frame after the surplus release")
+            await release_output(env)
         await env.finish(qpns=(QPN,))
 
     await watchdog(body(), 300000)
