@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from kpcov import CovEnv, release_output
+from kpcov import CovEnv, pfc_kinds, release_output
 from kpenv import packets, regs, watchdog
 
 QPN = 0x000F71
@@ -20,6 +20,10 @@ async def stalled(env, shared_pool, max_frame=9216):
                        queue_regs={(PRIO, regs.Q_FLOOR): FLOOR, (FILLER_PRIO, regs.Q_FLOOR): 400},
                        port_regs={regs.P_CFG: PRIO << 1, regs.P_MAX_FRAME: max_frame},
                        global_regs={regs.STRICT_MASK: 1 << FILLER_PRIO})
+    await stall(env, max_frame)
+
+
+async def stall(env, max_frame):
     env.host.pause = True
     env.credit_hold = True
     # two fillers, so the host output never runs out of the strict priority's cells
@@ -32,7 +36,7 @@ async def stalled(env, shared_pool, max_frame=9216):
 async def settle(env, record=None):
     await env.wait_mac()
     await ClockCycles(env.dut.clk, 200)
-    queue = env.model.queues[PRIO]
+    queue = env.model.queues[env.qid(PRIO)]
     return (queue.floor_used, queue.shared_used)
 
 
@@ -64,22 +68,29 @@ async def rollback_release_order(dut):
 @cocotb.test()
 async def surplus_release_order(dut):
     """The surplus charge of a frame that is not IP leaves the shared pool before the floor."""
-    env = CovEnv(dut, seed=902)
+    env = CovEnv(dut, seed=902, port=1)
+    env.spread()
 
     async def body():
         await stalled(env, shared_pool=10, max_frame=1024)
-        await env.send(tagged(200, 1))
-        await settle(env)
-        # charged 16 cells, 6 to the floor and 10 shared, and holds 4, so 12 go back
-        record = await env.send(packets.raw_l2(200, seed=2))
-        state = await settle(env)
-        if not record.outcome.forwarded or state != (8, 0):
-            env.error(f"the model's floor and shared use {state} after the surplus")
-        record = await env.send(tagged(740, 3))
-        await settle(env)
-        if not record.outcome.forwarded:
-            env.error("the model drops the frame after the surplus release")
-        await release_output(env)
+
+        # in KP4 once more on a second port, with the host stalled again
+        for turn in dict.fromkeys(turn % env.num_ports for turn in (1, 3)):
+            if turn != env.port:
+                await env.move_to(turn)
+                await stall(env, max_frame=1024)
+            await env.send(tagged(200, 1))
+            await settle(env)
+            # charged 16 cells, 6 to the floor and 10 shared, and holds 4, so 12 go back
+            record = await env.send(packets.raw_l2(200, seed=2))
+            state = await settle(env)
+            if not record.outcome.forwarded or state != (8, 0):
+                env.error(f"port {env.port}: the model's floor and shared use {state} after the surplus")
+            record = await env.send(tagged(740, 3))
+            await settle(env)
+            if not record.outcome.forwarded:
+                env.error(f"port {env.port}: the model drops the frame after the surplus release")
+            await release_output(env)
         await env.finish(qpns=(QPN,))
 
     await watchdog(body(), 300000)
@@ -88,11 +99,11 @@ async def surplus_release_order(dut):
 @cocotb.test()
 async def headroom_released_first(dut):
     """A failed frame charged to headroom gives it back first, so its queue leaves XOFF with shared cells held."""
-    env = CovEnv(dut, seed=903)
+    env = CovEnv(dut, seed=903, port=2)
     cocotb.start_soon(env.watch_pfc())
     prio = 2
     changes = []
-    env.model.pfc_listener = lambda port, queue_prio, state: changes.append((queue_prio, state))
+    env.model.pfc_listener = lambda port, queue_prio, state: changes.append((port, queue_prio, state))
 
     async def body():
         await env.bring_up(qpns=(QPN,), shared_pool=8, alpha=0,
@@ -111,10 +122,11 @@ async def headroom_released_first(dut):
         await settle(env)
         record = await env.send(tagged(740, 2, prio=prio, bad_icrc=True))
         await settle(env)
-        queue = env.model.queues[prio]
-        if not record.outcome.admitted or changes != [(prio, True), (prio, False)] or queue.shared_used != 8:
+        queue = env.model.queues[env.qid(prio)]
+        if not record.outcome.admitted or changes != [(env.port, prio, True), (env.port, prio, False)] or \
+                queue.shared_used != 8:
             env.error(f"the model's XOFF changes {changes}, queue {queue}")
-        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        kinds = pfc_kinds(env.pfc_frames)
         if kinds != ["xoff", "xon"]:
             env.error(f"PFC frames {kinds}: XOFF at the headroom charge and XON at its release expected")
 
@@ -123,11 +135,10 @@ async def headroom_released_first(dut):
         await settle(env)
         await release_output(env)
         await ClockCycles(dut.clk, 300)
-        kinds = ["xoff" if any(frame["times"]) else "xon" for frame in env.pfc_frames]
+        kinds = pfc_kinds(env.pfc_frames)
         if kinds != ["xoff", "xon", "xoff", "xon"]:
             env.error(f"PFC frames {kinds} after the drain")
-        env.model.port_stats[0]["PFC_XOFF_FRAMES"] += kinds.count("xoff")
-        env.model.port_stats[0]["PFC_XON_FRAMES"] += kinds.count("xon")
+        env.count_pfc(kinds)
         await env.finish(qpns=(QPN,), expect_pfc=True)
 
     await watchdog(body(), 300000)
