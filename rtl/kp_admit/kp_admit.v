@@ -41,20 +41,12 @@ module kp_admit (
   // verilator lint_off UNUSEDPARAM
   `include "kp_params.vh"
   `include "kp_records.vh"
+  `include "kp_admit_params.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam NQ = NUM_PORTS * KP_PRIOS;
-  localparam CNT_W = KP_CNT_W;
-  localparam N_W = KP_PKT_CELLS_W;
-  localparam K_W = N_W + 1;
   localparam SPLIT_W = N_W;
-  localparam OVR_W = CNT_W + 3;
-  localparam WIDE_W = CNT_W + 2;
-  localparam KEY_W = CNT_W + 9;
-  localparam SUM_W = KEY_W + 2;
-  localparam REL_W = 3 * CNT_W + 2 * K_W + 2;
   localparam [WIDE_W-1:0] CAP_LIMIT = KP_NUM_CELLS - KP_PREADMIT_MARGIN;
-  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam PORT_LAST = NUM_PORTS - 1;
   localparam [KP_PORT_W-1:0] PORT_MASK = PORT_LAST[KP_PORT_W-1:0];
   localparam SEL_W = $clog2(NQ);

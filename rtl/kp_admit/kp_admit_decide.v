@@ -43,17 +43,9 @@ module kp_admit_decide (
   // verilator lint_off UNUSEDPARAM
   `include "kp_params.vh"
   `include "kp_records.vh"
+  `include "kp_admit_params.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam CNT_W = KP_CNT_W;
-  localparam N_W = KP_PKT_CELLS_W;
-  localparam K_W = N_W + 1;
-  localparam OVR_W = CNT_W + 3;
-  localparam WIDE_W = CNT_W + 2;
-  localparam KEY_W = CNT_W + 9;
-  localparam SUM_W = KEY_W + 2;
-  localparam REL_W = 3 * CNT_W + 2 * K_W + 2;
-  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
 
   input wire clk;
   input wire rst_n;

@@ -1,5 +1,4 @@
-// The including module declares CNT_W, N_W, K_W, OVR_W, KEY_W, SUM_W, REL_W
-// and CNT_MAX.
+// The including module takes its widths from kp_admit_params.vh.
 
 // Whether a release of k cells reaches past the headroom count, and past
 // the headroom and shared counts together. A release is at most 256
