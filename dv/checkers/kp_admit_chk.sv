@@ -35,7 +35,14 @@ module kp_admit_chk #(
     input logic [          CNT_W-1:0] ad_su_s2,
     input logic [          CNT_W-1:0] ad_hu_s2,
     input logic [          CNT_W-1:0] ad_occ_s2,
-    input logic [          CNT_W-1:0] ad_hpu_s2
+    input logic [          CNT_W-1:0] ad_hpu_s2,
+    input logic                       qc_he_valid_s1,
+    input logic [     $clog2(NQ)-1:0] ad_sel_s1,
+    input logic                       ad_pick_keep_s1,
+    input logic                       ad_pick_zero_s1,
+    input logic                       ad_pick_left_s1,
+    input logic [          CNT_W-1:0] ad_su_sel_s1,
+    input logic [          CNT_W-1:0] ad_hs_left_s1
 );
 
   localparam int PRIOS = 8;
@@ -137,6 +144,24 @@ module kp_admit_chk #(
       (ad_su_rel_sel == ad_su_rel[sel_q*CNT_W+:CNT_W]) &&
       (ad_hu_rel_sel == ad_hu_rel[sel_q*CNT_W+:CNT_W]));
 
+  // the stage 1 key is formed from exactly one candidate, and that candidate
+  // is the queue's released shared count
+  logic [CNT_W-1:0] key_count_s1;
+
+  always_comb begin
+    if (ad_pick_keep_s1) key_count_s1 = ad_su_sel_s1;
+    else if (ad_pick_left_s1) key_count_s1 = ad_hs_left_s1;
+    else key_count_s1 = '0;
+  end
+
+  a_key_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) qc_he_valid_s1 |->
+      $onehot({ad_pick_keep_s1, ad_pick_zero_s1, ad_pick_left_s1}));
+
+  a_key_count :
+  assert property (@(posedge clk) disable iff (!rst_n) qc_he_valid_s1 |->
+      key_count_s1 == ad_su_rel[int'(ad_sel_s1)*CNT_W+:CNT_W]);
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_port_headroom :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,5 +231,12 @@ bind kp_admit kp_admit_chk #(
     .ad_su_s2         (ad_su_s2),
     .ad_hu_s2         (ad_hu_s2),
     .ad_occ_s2        (ad_occ_s2),
-    .ad_hpu_s2        (ad_hpu_s2)
+    .ad_hpu_s2        (ad_hpu_s2),
+    .qc_he_valid_s1   (qc_he_valid_s1),
+    .ad_sel_s1        (ad_sel_s1),
+    .ad_pick_keep_s1  (ad_pick_keep_s1),
+    .ad_pick_zero_s1  (ad_pick_zero_s1),
+    .ad_pick_left_s1  (ad_pick_left_s1),
+    .ad_su_sel_s1     (ad_su_sel_s1),
+    .ad_hs_left_s1    (ad_hs_left_s1)
 );

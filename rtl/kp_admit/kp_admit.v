@@ -97,17 +97,20 @@ module kp_admit (
   // counters, whose vectors are read by the checker only
   // verilator lint_off UNUSEDSIGNAL
   wire [NQ*CNT_W-1:0] ad_floor_used;
-  wire [NQ*CNT_W-1:0] ad_shared_used;
   wire [NQ*CNT_W-1:0] ad_hdrm_used;
   wire [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used;
   wire [NQ*CNT_W-1:0] ad_fu_rel;
   wire [NQ*CNT_W-1:0] ad_hu_rel;
   wire [CNT_W-1:0] ad_shared_total;
   // verilator lint_on UNUSEDSIGNAL
+  wire [NQ*CNT_W-1:0] ad_shared_used;
   wire [NQ*CNT_W-1:0] ad_occ;
   wire [CNT_W-1:0] ad_charged_total;
   wire [NQ*CNT_W-1:0] ad_su_rel;
   wire [NQ*CNT_W-1:0] ad_occ_rel;
+  wire [NQ*CNT_W-1:0] ad_hs_left;
+  wire [NQ-1:0] ad_h_short;
+  wire [NQ-1:0] ad_hs_short;
   wire [NQ*OVR_W-1:0] ad_floor_diff;
   wire [NUM_PORTS*CNT_W-1:0] ad_hpu_rel;
   wire [NUM_PORTS*K_W-1:0] ad_rel_hdrm1_port;
@@ -341,6 +344,9 @@ module kp_admit (
       .ad_su_rel(ad_su_rel),
       .ad_hu_rel(ad_hu_rel),
       .ad_occ_rel(ad_occ_rel),
+      .ad_hs_left(ad_hs_left),
+      .ad_h_short(ad_h_short),
+      .ad_hs_short(ad_hs_short),
       .ad_floor_diff(ad_floor_diff),
       .ad_hdrm_port_used(ad_hdrm_port_used),
       .ad_hpu_rel(ad_hpu_rel),
@@ -415,19 +421,44 @@ module kp_admit (
       ({SPLIT_W{!ad_byp_any_s2}} & ad_split_fwd_pre_s1);
 
   wire [KP_ALPHA_W-1:0] ad_alpha_s1 = cs_alpha[ad_sel_s1*KP_ALPHA_W+:KP_ALPHA_W];
-  // an AND-OR select, as for the floor difference, keeps the queues' release
-  // adders ahead of the select
-  reg [CNT_W-1:0] ad_su_rel_s1;
+
+  // shared key of the stage 1 queue
+  // The released shared count is su, zero or hu + su - k. Each candidate is
+  // selected and shifted on its own and the key is picked last by the
+  // queue's release flags, so the queue's release adder and its flags run
+  // side by side instead of in series ahead of the select and the shift.
+  // The selects are AND-ORs so that synthesis cannot share one shifter
+  // behind a multiplexer.
+  reg [CNT_W-1:0] ad_su_sel_s1;
+  reg [CNT_W-1:0] ad_hs_left_s1;
+  reg ad_h_short_s1;
+  reg ad_hs_short_s1;
   integer kq;
 
   always @(*) begin
-    ad_su_rel_s1 = {CNT_W{1'b0}};
+    ad_su_sel_s1 = {CNT_W{1'b0}};
+    ad_hs_left_s1 = {CNT_W{1'b0}};
+    ad_h_short_s1 = 1'b0;
+    ad_hs_short_s1 = 1'b0;
     for (kq = 0; kq < NQ; kq = kq + 1) begin
-      ad_su_rel_s1 = ad_su_rel_s1 | ({CNT_W{ad_sel_s1 == kq[SEL_W-1:0]}} & ad_su_rel[kq*CNT_W+:CNT_W]);
+      ad_su_sel_s1 = ad_su_sel_s1 |
+          ({CNT_W{ad_sel_s1 == kq[SEL_W-1:0]}} & ad_shared_used[kq*CNT_W+:CNT_W]);
+      ad_hs_left_s1 = ad_hs_left_s1 |
+          ({CNT_W{ad_sel_s1 == kq[SEL_W-1:0]}} & ad_hs_left[kq*CNT_W+:CNT_W]);
+      ad_h_short_s1 = ad_h_short_s1 | ((ad_sel_s1 == kq[SEL_W-1:0]) && ad_h_short[kq]);
+      ad_hs_short_s1 = ad_hs_short_s1 | ((ad_sel_s1 == kq[SEL_W-1:0]) && ad_hs_short[kq]);
     end
   end
 
-  wire [KEY_W:0] ad_key_pre_s1 = shared_key(ad_su_rel_s1, ad_alpha_s1);
+  wire [KEY_W:0] ad_key_keep_s1 = shared_key(ad_su_sel_s1, ad_alpha_s1);
+  wire [KEY_W:0] ad_key_zero_s1 = shared_key({CNT_W{1'b0}}, ad_alpha_s1);
+  wire [KEY_W:0] ad_key_left_s1 = shared_key(ad_hs_left_s1, ad_alpha_s1);
+  wire ad_pick_keep_s1 = !ad_h_short_s1;
+  wire ad_pick_zero_s1 = ad_h_short_s1 && ad_hs_short_s1;
+  wire ad_pick_left_s1 = ad_h_short_s1 && !ad_hs_short_s1;
+  wire [KEY_W:0] ad_key_pre_s1 = ({(KEY_W + 1) {ad_pick_keep_s1}} & ad_key_keep_s1) |
+      ({(KEY_W + 1) {ad_pick_zero_s1}} & ad_key_zero_s1) |
+      ({(KEY_W + 1) {ad_pick_left_s1}} & ad_key_left_s1);
   wire [KEY_W:0] ad_key_chg_s1 = shared_key(ad_su_chg, ad_alpha_s1);
   wire [KEY_W:0] ad_key_rel_s1 = shared_key(ad_su_rel_sel, ad_alpha_s1);
 

@@ -23,6 +23,9 @@ module kp_admit_queue (
     ad_su_rel,
     ad_hu_rel,
     ad_occ_rel,
+    ad_hs_left,
+    ad_h_short,
+    ad_hs_short,
     ad_floor_diff,
     ad_hdrm_port_used,
     ad_hpu_rel,
@@ -66,6 +69,9 @@ module kp_admit_queue (
   output wire [NQ*CNT_W-1:0] ad_su_rel;
   output wire [NQ*CNT_W-1:0] ad_hu_rel;
   output wire [NQ*CNT_W-1:0] ad_occ_rel;
+  output wire [NQ*CNT_W-1:0] ad_hs_left;
+  output wire [NQ-1:0] ad_h_short;
+  output wire [NQ-1:0] ad_hs_short;
   output wire [NQ*OVR_W-1:0] ad_floor_diff;
   output wire [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used;
   output wire [NUM_PORTS*CNT_W-1:0] ad_hpu_rel;
@@ -108,6 +114,7 @@ module kp_admit_queue (
       wire [K_W-1:0] take_h = split[3*CNT_W+:K_W];
       wire [K_W-1:0] take_s = split[3*CNT_W+K_W+:K_W];
       wire [CNT_W-1:0] occ_rel = occ - {{(CNT_W - K_W) {1'b0}}, count};
+      wire [CNT_W-1:0] hs_left = hu + su - {{(CNT_W - K_W) {1'b0}}, count};
       wire touch = (count != {K_W{1'b0}}) || (mine && ad_charge_s2);
       wire gclk;
 
@@ -126,6 +133,12 @@ module kp_admit_queue (
       assign ad_su_rel[q*CNT_W+:CNT_W] = su_rel;
       assign ad_hu_rel[q*CNT_W+:CNT_W] = hu_rel;
       assign ad_occ_rel[q*CNT_W+:CNT_W] = occ_rel;
+
+      // the shared count after the release and what it is picked by, for the
+      // stage 1 key
+      assign ad_hs_left[q*CNT_W+:CNT_W] = hs_left;
+      assign ad_h_short[q] = split[REL_W-2];
+      assign ad_hs_short[q] = split[REL_W-1];
 
       kp_clock_gate u_gate (
           .clk(clk),
