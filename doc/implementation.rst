@@ -82,22 +82,34 @@ meet the clock, and every run meets both.
 The table above was measured before the ingress cell queues, the per-port
 overrun counter, the start-from-X fixes and the timing exception on ``qactive``
 were merged. The builds of the merged design, synthesized by ``make
-synth-kp1`` and ``make synth-kp4`` (through ``make cg-tables``), give the
-figures below. The admission pipeline was not synthesized alone again.
+synth-kp1`` and ``make synth-kp4``, give the figures below. The admission
+pipeline was not synthesized alone again.
 
 =====  =======  =========  ===========  ========  =========  ========  ========
 Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                         (ps)      (ps)       WNS (ps)  TNS (ps)
 =====  =======  =========  ===========  ========  =========  ========  ========
-KP1    153,025  46,098     574,640      32        810        276       0
-KP4    254,553  76,004     601,799      118       633        -27       -65
+KP1    153,396  46,098     574,688      7         667        296       0
+KP4    255,407  76,004     601,941      26        659        107       0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
-KP4 misses by the fan-out figure on three endpoints, from the release count of
-a queue (``u_admission.u_admit.ad_rel_count_q``) into the shared key of stage
-2 (``ad_key_pre_s2``). The worst endpoint of the admission unit met the clock
-by 192 ps in the run of the table above, so this is one of the paths that move
-by up to 200 ps between runs. It is a known issue.
+Both builds meet both figures. By the fan-out figure the worst endpoints of
+both builds are the 64-bit statistics counters in ``u_csr_pm``, and the worst
+admission endpoints meet the clock by 331 ps in KP1 (the ECN base in
+``u_ecn``) and 233 ps in KP4 (the shared total). The stage-2 shared key
+(``u_admission.u_admit.ad_key_pre_s2``) meets it by 399 ps in KP4 and 874 ps
+in KP1. The estimate is worst in both builds on the bank sleep path into the
+free list RAM's write data, listed below. That path was not changed, and it
+gave 32 ps (KP1) and 118 ps (KP4) on the RTL before the shared key was
+restructured, so these two figures are within the spread between runs
+described below.
+
+Before the shared key was formed from candidates (Timing structure, Shared
+key), KP4 missed by the fan-out figure by 27 ps on three endpoints (total
+-65 ps), from the release count of a queue
+(``u_admission.u_admit.ad_rel_count_q``) into ``ad_key_pre_s2``. On that
+path the queue's release flags were followed by a second carry chain, and then
+by the select and the shifter.
 
 Paths within about 200 ps of the clock moved by up to that much between runs
 on nearly the same RTL. While the free lists were changed, the worst
@@ -197,6 +209,11 @@ Floor split            Each queue forms its released floor count less its floor 
                        stage-2 operation, which takes the stage-1 queue number off that
                        path. The shared key is the shifted count with ones shifted in,
                        with no carry chain after the select.
+Shared key             Each queue forms hu + su - k beside its two release flags. Stage 1
+(``kp_admit``,         selects the queue's shared count and that sum by AND-ORs and shifts
+``kp_admit_queue``)    each by ALPHA, and the selected flags pick the key last from those
+                       two and the key of zero. The release adder no longer waits for the
+                       flags, and the shifter follows the select directly.
 Admission totals       The shared total and the port headroom bypass pick between sums
 (``kp_admit_decide``,  that are each formed whole, by an AND-OR, so that the decision
 ``kp_admit``)          and the releases meet only at the end.
@@ -227,8 +244,11 @@ passes (``equiv_make`` and ``equiv_simple``, and ``equiv_induct`` for the pick),
 for one and four ports. The checksum step was compared with the incremental
 equation for every checksum value and both ECT codepoints. These checks were
 run once and are not part of the repository. The ECN products, the carry-save
-checksum, the floor split, the queue heads and the counters of the free lists
-and the link unit are covered by the unit and top-level tests only.
+checksum, the floor split, the shared key, the queue heads and the counters of
+the free lists and the link unit are covered by the unit and top-level tests
+only. For the shared key, the admission checker asserts in those tests that
+exactly one candidate is picked and that it is the queue's released shared
+count.
 
 Admission pipeline
 ==================
@@ -237,7 +257,8 @@ Admission pipeline
 the stages. The per-queue and per-port counters are in ``kp_admit_queue`` and
 the stage-2 checks, decision, totals and reports in ``kp_admit_decide``. The
 functions that both use (release split, floor difference, floor part, shared
-key and shared check) are in ``kp_admit_func.vh``.
+key and shared check) are in ``kp_admit_func.vh``, and the widths that all
+three modules share are in ``kp_admit_params.vh``.
 
 The bypass split of the admission pipeline reads the floor registered a cycle
 earlier with the stage-2 operation. A ``COMMIT`` that changes that queue's
