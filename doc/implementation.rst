@@ -241,14 +241,15 @@ ECN judgement          The queue's minimum, maximum and slope are selected in st
 The scheduler's pick, the descriptor banks' read enables and the write
 buffer's count were shown equal to the previous RTL with Yosys's equivalence
 passes (``equiv_make`` and ``equiv_simple``, and ``equiv_induct`` for the pick),
-for one and four ports. The checksum step was compared with the incremental
-equation for every checksum value and both ECT codepoints. These checks were
-run once and are not part of the repository. The ECN products, the carry-save
-checksum, the floor split, the shared key, the queue heads and the counters of
-the free lists and the link unit are covered by the unit and top-level tests
-only. For the shared key, the admission checker asserts in those tests that
-exactly one candidate is picked and that it is the queue's released shared
-count.
+for one and four ports. So was ``kp_admit`` with the shared key formed from
+candidates, for one and four ports, with the clock-gate wrapper as a black box.
+The checksum step was compared with the incremental equation for every
+checksum value and both ECT codepoints. These checks were run once and are not
+part of the repository. The ECN products, the carry-save checksum, the floor
+split, the queue heads and the counters of the free lists and the link unit
+are covered by the unit and top-level tests only. In those tests the
+admission checker also asserts that the shared key is formed from exactly one
+candidate and that this candidate is the queue's released shared count.
 
 Admission pipeline
 ==================
