@@ -4,7 +4,8 @@ module kp_admit_chk #(
     parameter int CNT_W = 15,
     parameter int N_W = 8,
     parameter int K_W = 9,
-    parameter int QID_W = 5
+    parameter int QID_W = 5,
+    parameter int ALPHA_W = 4
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -42,7 +43,9 @@ module kp_admit_chk #(
     input logic                       ad_pick_zero_s1,
     input logic                       ad_pick_left_s1,
     input logic [          CNT_W-1:0] ad_su_sel_s1,
-    input logic [          CNT_W-1:0] ad_hs_left_s1
+    input logic [          CNT_W-1:0] ad_hs_left_s1,
+    input logic [     NQ*ALPHA_W-1:0] cs_alpha,
+    input logic [          CNT_W+9:0] ad_key_pre_s1
 );
 
   localparam int PRIOS = 8;
@@ -162,6 +165,25 @@ module kp_admit_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) qc_he_valid_s1 |->
       key_count_s1 == ad_su_rel[int'(ad_sel_s1)*CNT_W+:CNT_W]);
 
+  // the stage 1 key against the threshold, written as (su + 1) << -alpha less
+  // one for a negative alpha
+  localparam int KEY_W = CNT_W + 9;
+
+  function automatic logic [KEY_W:0] expected_key(input logic [CNT_W-1:0] used,
+                                                  input logic signed [ALPHA_W-1:0] alpha);
+    logic [KEY_W-1:0] wide;
+    int shift;
+    wide  = KEY_W'(used);
+    shift = int'(alpha);
+    if (shift < 0) return {1'b0, ((wide + 1'b1) << (-shift)) - 1'b1};
+    return {used == CNT_W'(CNT_MAX), wide >> shift};
+  endfunction
+
+  a_key_pre :
+  assert property (@(posedge clk) disable iff (!rst_n) qc_he_valid_s1 |->
+      ad_key_pre_s1 == expected_key(ad_su_rel[int'(ad_sel_s1)*CNT_W+:CNT_W],
+                                    cs_alpha[int'(ad_sel_s1)*ALPHA_W+:ALPHA_W]));
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_port_headroom :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,7 +222,8 @@ bind kp_admit kp_admit_chk #(
     .CNT_W    (CNT_W),
     .N_W      (N_W),
     .K_W      (K_W),
-    .QID_W    (KP_QID_W)
+    .QID_W    (KP_QID_W),
+    .ALPHA_W  (KP_ALPHA_W)
 ) u_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -238,5 +261,7 @@ bind kp_admit kp_admit_chk #(
     .ad_pick_zero_s1  (ad_pick_zero_s1),
     .ad_pick_left_s1  (ad_pick_left_s1),
     .ad_su_sel_s1     (ad_su_sel_s1),
-    .ad_hs_left_s1    (ad_hs_left_s1)
+    .ad_hs_left_s1    (ad_hs_left_s1),
+    .cs_alpha         (cs_alpha),
+    .ad_key_pre_s1    (ad_key_pre_s1)
 );
