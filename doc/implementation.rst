@@ -249,7 +249,9 @@ part of the repository. The ECN products, the carry-save checksum, the floor
 split, the queue heads and the counters of the free lists and the link unit
 are covered by the unit and top-level tests only. In those tests the
 admission checker also asserts that the shared key is formed from exactly one
-candidate and that this candidate is the queue's released shared count.
+candidate, that this candidate is the queue's released shared count, and that
+the key equals that count shifted by ALPHA, with (su + 1) << -ALPHA less one
+for a negative ALPHA.
 
 Admission pipeline
 ==================
