@@ -307,17 +307,25 @@ module kp_ingress_port (
   // cell assembly, one beat segment per write, each segment behind its own gate
   wire [KP_CELL_W-1:0] cell_data;
 
+  // Segments past the closing beat are written as zero. The segment registers
+  // have no reset, and a lane taken from one that was never loaded would make
+  // the buffer's check bits and ECC flags unknown in a simulation from X.
   genvar seg;
   generate
     if (BEATS > 1) begin : g_asm
-      for (seg = 0; seg < BEATS; seg = seg + 1) begin : g_part
+      localparam SEG_TOP_INT = BEATS - 1;
+      localparam [SEG_W-1:0] SEG_TOP = SEG_TOP_INT[SEG_W-1:0];
+
+      for (seg = 0; seg < BEATS - 1; seg = seg + 1) begin : g_part
         localparam [SEG_W-1:0] SEG_INDEX = seg;
+        wire seg_take = take && (fill_seg == SEG_INDEX);
+        wire seg_held = (fill_seg > SEG_INDEX);
         wire seg_clk;
         reg [MAC_W-1:0] seg_q;
 
         kp_clock_gate u_seg_gate (
             .clk(clk),
-            .gate_en(take && (fill_seg == SEG_INDEX) && !close_cell),
+            .gate_en(seg_take && !close_cell),
             .test_en(1'b0),
             .gate_clk(seg_clk)
         );
@@ -327,8 +335,11 @@ module kp_ingress_port (
         end
 
         // the closing beat goes straight to the queue
-        assign cell_data[seg*MAC_W+:MAC_W] = (take && (fill_seg == SEG_INDEX)) ? ig_data_s1 : seg_q;
+        assign cell_data[seg*MAC_W+:MAC_W] = seg_take ? ig_data_s1 : (seg_held ? seg_q : {MAC_W{1'b0}});
       end
+
+      // a beat in the top segment always closes its cell, so it has no register
+      assign cell_data[(BEATS-1)*MAC_W+:MAC_W] = (take && (fill_seg == SEG_TOP)) ? ig_data_s1 : {MAC_W{1'b0}};
     end else begin : g_noasm
       assign cell_data = ig_data_s1;
     end
