@@ -202,9 +202,10 @@ Faults found in the RTL
 =======================
 
 The RTL was also read against the specification, and the top-level tests were
-followed cell by cell where they failed. Rows D-14 to D-16 come from the
-sign-off runs from an unknown start, traced in the RTL started from X. These
-faults were found and fixed, except where the last column says otherwise.
+followed cell by cell where they failed. Rows D-14 to D-17 come from the
+sign-off runs from an unknown start. D-14 to D-16 were traced in the RTL
+started from X, and D-17 in the netlist. These faults were found and fixed,
+except where the last column says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -379,3 +380,21 @@ faults were found and fixed, except where the last column says otherwise.
      - The tail's bank is ignored while the rollback list is empty, because
        an empty list takes a chain without a link write.
      - ``make gls-kp4``, ``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``.
+   * - D-17
+     - Started from X, the KP4 netlist sent a one-beat packet of 40 bytes
+       soon after the host was released in ``mixed_traffic`` (cycle 7,027)
+       with bit 95 of ``host_tuser`` unknown. Bytes 48 to 63 of
+       ``host_tdata`` were unknown too, all of them null. A cell that ended
+       before its top 16-byte segment took the missing segments from the
+       ingress segment registers, which have no reset. The top one was never
+       loaded, because the beat that fills it always closes the cell and goes
+       straight to the cell queue. The check bits of those lanes were unknown,
+       and so were the buffer's corrected and uncorrectable flags at cycle
+       7,016. In silicon the stale lanes are encoded with their own check
+       bits and the flags stay correct. KP1 cells are one beat and were not
+       affected.
+     - low
+     - The segments of a cell past its closing beat are written as zero, and
+       the top segment has no register.
+     - ``make gls-kp4``. The Verilator runs start from known values and
+       cannot show this fault.

@@ -377,15 +377,17 @@ Build  Result                                      Wall time   Target
 KP1    passed: 15 packets as the model, the ICRC   960 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
        and one XON frame, 6,900 cycles
-KP4    passed: 57 packets as the model, the ICRC   1,318 s     ``make gls-kp4``
+KP4    passed: 57 packets as the model, the ICRC   637 s       ``make gls-kp4``
        drop of each port, 13 marks and 4 CNP
        requests, one XOFF and one XON frame on
-       each port, 8,627 cycles
+       each port, 33,522 ns simulated
 =====  ==========================================  ==========  ==================
 
-The netlists were synthesized from the RTL of commit 3a095e1. The wall times
-are those of an 8-core machine that other jobs kept loaded (load average 11 to
-22). The same test
+The KP1 netlist was synthesized from the RTL of commit 3a095e1 and the KP4
+netlist from that of commit 1364dcc, which holds the ingress cell queues and
+the fix of D-17 (Design review, Faults found in the RTL). The wall times are
+those of an 8-core machine that other jobs kept loaded, with a load average of
+11 to 22 for KP1 and about 7 to 9 for KP4. The same test
 also runs on the RTL started from X, with the bound checkers and without the
 two-state option (``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``). Both
 builds pass there, KP1 with 15 packets as the model in 60 s and KP4 with 57
@@ -396,9 +398,19 @@ eight cycles after its first frame began, and the KP4 RTL from X lost 30
 packets. The RTL from X was traced to two causes. The rollback list's tail
 register has no reset, and the first rollback after reset waited on the link
 buffer of the bank it named, which in the RTL from X never cleared
-(``doc/design_review.rst``, D-11). The four-port testbench also left the MAC
-receive inputs floating until bring-up (D-10). The failing netlist run was not
-traced itself, and the netlist passes after both fixes.
+(Design review, D-16). The four-port testbench also left the MAC receive
+inputs floating until bring-up (D-15). The failing netlist run was not traced
+itself, and the netlist passes after both fixes.
+
+Once the ingress cell queues were added, the KP4 netlist failed again, at
+21,083 ns, when the host sink could not read a beat of ``host_tdata``. The
+same netlist was run again with a probe on the host port and on the netlist's
+nets of three registers. Bytes 48 to 63 of the beat were unknown, all of them
+null, and so was bit 95 of ``host_tuser``. The buffer's corrected and
+uncorrectable flags had been unknown 11 cycles earlier. The top 16-byte
+segment of every cell that ended before it came from a segment register that
+was never loaded (D-17). With the unused segments written as zero, the KP4
+netlist passes.
 
 Start from X
 ------------
@@ -439,7 +451,7 @@ Each run samples the 17 outputs in 8,102 cycles after reset.
 Run                    Result                                      Target
 =====================  ==========================================  ===========================
 KP1 netlist from X     passed in 987 s                             ``make xstart-netlist-kp1``
-KP4 netlist from X     passed in 1,102 s                           ``make xstart-netlist-kp4``
+KP4 netlist from X     passed in 422 s                             ``make xstart-netlist-kp4``
 KP1 RTL from X         passed                                      ``make xstart-rtl-x-kp1``
 KP4 RTL from X         passed                                      ``make xstart-rtl-x-kp4``
 KP1 RTL, random        passed                                      ``make xstart-rtl-kp1``
@@ -448,13 +460,15 @@ KP4 RTL, random        passed                                      ``make xstart
 two-state start
 =====================  ==========================================  ===========================
 
+The KP4 netlist run was made on the RTL of commit 1364dcc.
+
 Before the fixes both netlists and both RTL builds from X left ``host_tlast``
 unknown until the first packet left, because the last bit of the host output
-register had no reset (``doc/design_review.rst``, D-9). That bit is now
+register had no reset (Design review, D-14). That bit is now
 reset, and the data, keep and user bits of the register keep none. KP4 also
 left ``qactive`` unknown from 4,099 cycles after reset, because the testbench
 left the MAC receive inputs floating until bring-up and ``qactive`` follows
-``mac_rx_tvalid`` without a register (D-10). A two-state start cannot show an
+``mac_rx_tvalid`` without a register (D-15). A two-state start cannot show an
 X or a Z, so the two-state runs show only that the control outputs settle and
 the bound checkers hold from a random start.
 
