@@ -2,7 +2,7 @@
 // Regenerate it with make cg-tables after every change of the RTL.
 // 364 gates, 42162 gated register bits, 3936 on the free-running clock
 
-localparam logic [63:0] CG_RTL_DIGEST = 64'hc0ddd45a3e7e90cb;
+localparam logic [63:0] CG_RTL_DIGEST = 64'h943765d883ebcad2;
 localparam int CG_GATES = 364;
 localparam longint CG_FREE_BITS = 3936;
 localparam longint CG_TOTAL_BITS = 46098;
