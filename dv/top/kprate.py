@@ -2,7 +2,7 @@ import random
 from fractions import Fraction
 from functools import lru_cache
 
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from kpenv import CLK_NS, HOST_BYTES, DrivenEnv, Meta, packets, regs, watchdog
 from kpmac import WIRE_OVERHEAD, wire_record
@@ -403,6 +403,51 @@ class RateEnv(DrivenEnv):
     def check_rate(self, figures):
         if figures["delivered_gbps"] < figures["offered_gbps"]:
             self.error(f"host took {figures['delivered_gbps']:.3f} Gb/s, offered {figures['offered_gbps']:.3f} Gb/s")
+
+
+class HeldCredits:
+    """Keeps cr_tvalid high, returning the echoed credits and an empty return when none is owed."""
+
+    def __init__(self, env, qpn, bound=64):
+        self.env = env
+        self.qpn = qpn
+        self.running = True
+        self.accepted = 0
+        self.edges = 0
+        self.worst = 0
+        self.bound = bound
+        self.late = []
+
+    def _next(self):
+        env = self.env
+        if env.credit_queue:
+            return env.credit_queue.popleft()
+        return self.qpn, env.model.qps[self.qpn & 0xFFF].gen, 0
+
+    async def run(self):
+        env = self.env
+        dut = env.dut
+        current = self._next()
+        dut.cr_tdata.value = (current[2] << 32) | (current[1] << 24) | current[0]
+        dut.cr_tvalid.value = 1
+        last = 0
+        while self.running:
+            await RisingEdge(dut.clk)
+            self.edges += 1
+            if int(dut.cr_tready.value):
+                env.model.credit_return(*current)
+                env.credits_returned += 1
+                self.accepted += 1
+                self.worst = max(self.worst, self.edges - last)
+                last = self.edges
+                current = self._next()
+                bits = env.rng.randint(0, 15) << 28
+                dut.cr_tdata.value = (current[2] << 32) | bits | (current[1] << 24) | current[0]
+            elif self.edges - last == self.bound + 1:
+                self.late.append(env.cycle)
+        dut.cr_tvalid.value = 0
+        if self.edges - last > self.worst:
+            self.worst = self.edges - last
 
 
 async def run_rate(dut, title, plans, num_ports, mac_w, wire_rate, seed, strict, max_cycles):

@@ -1,56 +1,12 @@
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 from kpenv import packets
-from kprate import QPNS, RateEnv, watchdog
+from kprate import QPNS, HeldCredits, RateEnv, watchdog
 
 SEED = 721
 FRAMES = 6000
 BOUND = 64
-
-
-class HeldCredits:
-    """Keeps cr_tvalid high, returning the echoed credits and an empty return when none is owed."""
-
-    def __init__(self, env, qpn):
-        self.env = env
-        self.qpn = qpn
-        self.running = True
-        self.accepted = 0
-        self.edges = 0
-        self.worst = 0
-        self.late = []
-
-    def _next(self):
-        env = self.env
-        if env.credit_queue:
-            return env.credit_queue.popleft()
-        return self.qpn, env.model.qps[self.qpn & 0xFFF].gen, 0
-
-    async def run(self):
-        env = self.env
-        dut = env.dut
-        current = self._next()
-        dut.cr_tdata.value = (current[2] << 32) | (current[1] << 24) | current[0]
-        dut.cr_tvalid.value = 1
-        last = 0
-        while self.running:
-            await RisingEdge(dut.clk)
-            self.edges += 1
-            if int(dut.cr_tready.value):
-                env.model.credit_return(*current)
-                env.credits_returned += 1
-                self.accepted += 1
-                self.worst = max(self.worst, self.edges - last)
-                last = self.edges
-                current = self._next()
-                bits = env.rng.randint(0, 15) << 28
-                dut.cr_tdata.value = (current[2] << 32) | bits | (current[1] << 24) | current[0]
-            elif self.edges - last == BOUND + 1:
-                self.late.append(env.cycle)
-        dut.cr_tvalid.value = 0
-        if self.edges - last > self.worst:
-            self.worst = self.edges - last
 
 
 @cocotb.test()
@@ -62,7 +18,7 @@ async def credit_return_under_header_storm(dut):
     async def body():
         await env.bring_up_rate()
         env.credit_hold = True
-        held = HeldCredits(env, qpn)
+        held = HeldCredits(env, qpn, BOUND)
         task = cocotb.start_soon(held.run())
         await ClockCycles(dut.clk, 200)
 
