@@ -1,10 +1,20 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from kpcov import CovEnv, block_output, release_output
+from kpcov import CovEnv, block_output, check_interrupt, release_output
 from kpenv import packets, regs, watchdog
+from kpmodel.model import CAP_MARGIN, NUM_CELLS
+from kprate import QPNS, HeldCredits, RateEnv
 
 FILLER_PRIO = 7
+STORM_FRAMES = 2400
+
+# The buffer is filled to 40 cells below the cap. The stalled host stage may have read up to 16 of them ahead,
+# which releases them, so one probe of 32 cells fits either way and a second never does.
+CAP = NUM_CELLS - CAP_MARGIN
+JUMBO_CELLS = 144
+CAP_FILL = CAP - 40
+PROBE_LENGTH = 64 * 32 - 4
 
 
 def tagged(qpn, length, psn, prio, ecn=0):
@@ -275,3 +285,152 @@ async def admits_by_pool_and_class(dut):
         await env.finish(qpns=(qpn,), expect_pfc=True)
 
     await watchdog(body(), 400000)
+
+
+@cocotb.test()
+async def lossless_shared_under_each_alpha_sign(dut):
+    """Lossless queues take shared cells with a negative, zero and positive ALPHA, never headroom or XOFF."""
+    env = CovEnv(dut, seed=807)
+    qpn = 0x000B51
+    # priority: ALPHA field (-1, 0, -4 and 2)
+    alphas = {1: 0xF, 2: 0x0, 3: 0xC, 4: 0x2}
+
+    async def body():
+        config = filler_config(lossless=0x1E)
+        for prio, alpha in alphas.items():
+            config["queue_regs"][(prio, regs.Q_ALPHA)] = alpha
+        await env.bring_up(qpns=(qpn,), **config)
+        await block_output(env)
+        records = []
+        psn = 0
+        for _ in range(6):
+            for prio in alphas:
+                records.append(await env.send(tagged(qpn, 200, psn, prio)))
+                psn += 1
+        await env.wait_mac()
+        await ClockCycles(dut.clk, 200)
+
+        # the model must see the shared pool take every cell
+        if not all(record.outcome.admitted for record in records):
+            env.error("the model drops a lossless frame with the shared pool nearly empty")
+        cells = sum(record.outcome.meta.cells for record in records) // len(alphas)
+        for prio in alphas:
+            queue = env.model.queues[prio]
+            used = (queue.floor_used, queue.shared_used, queue.hdrm_used)
+            if used != (0, cells, 0) or queue.xoff:
+                env.error(f"priority {prio}: the model holds floor, shared and headroom cells {used}, "
+                          f"{cells} shared expected")
+        await env.check_counters()
+        await release_output(env)
+        await env.finish(qpns=(qpn,))
+
+    await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def overrun_under_header_storm(dut):
+    """Minimum frames of a lossless and a lossy priority on every port at a beat every cycle, with cr_tvalid held
+    high and QP reads waiting, fill the admission queue; every frame it drops is counted in DROP_OVERRUN alone."""
+    ports = len(dut.mac_rx_tvalid)
+    env = RateEnv(dut, 808, ports, len(dut.mac_rx_tdata) // ports, None)
+
+    async def body():
+        await env.bring_up_rate()
+        # DSCP 0 and 8 map to priorities 0 and 1, and only priority 0 is lossless. Every third frame is lossy, so
+        # that the drops, which follow the 16-cycle period of the reserved cycles, fall on both classes.
+        for port in range(ports):
+            await env.write(regs.port_reg(port, regs.P_CFG), (1 << 8) | 1)
+        await env.write(regs.COMMIT, 1)
+        env.credit_hold = True
+        held = HeldCredits(env, QPNS[0])
+        credits = cocotb.start_soon(held.run())
+        await ClockCycles(dut.clk, 200)
+
+        # header events arrive every cycle but get at most 15 of every 16 while returns and reads wait
+        per_port = STORM_FRAMES // ports
+        for port in range(ports):
+            wires = [packets.with_fcs(packets.roce_sized(QPNS[port], 60, psn=psn, dscp=0 if psn % 3 else 8))
+                     for psn in range(per_port)]
+            env.load_wire(port, wires)
+        reads = 0
+        while any(feed.pending() for feed in env.feeds) or env.driver.busy():
+            await env.qp_read(QPNS[1] & 0xFFF)
+            reads += 1
+        await ClockCycles(dut.clk, 300)
+        held.running = False
+        await credits
+        env.credit_hold = False
+
+        figures = await env.finish_rate(strict=False)
+        env.report("minimum frames with a header event every cycle", figures)
+        lossless = sum(1 for outcome in env.lost if outcome.meta.aprio == 0)
+        env.log.info("%d QP reads and %d credit returns during the storm, %d lossless and %d lossy frames lost",
+                     reads, held.accepted, lossless, len(env.lost) - lossless)
+        counters = figures["counters"]
+        overrun = counters["DROP_OVERRUN"]
+        overflow = sum(port["DROP_OVERFLOW"] for port in figures["ports"])
+        if not overrun:
+            env.error("no DROP_OVERRUN with a header event every cycle and the reserved cycles busy")
+        if overflow:
+            env.error(f"DROP_OVERFLOW {overflow} with frames of one cell")
+        if overrun != len(env.lost):
+            env.error(f"DROP_OVERRUN {overrun}, {len(env.lost)} frames lost")
+        if any(outcome.meta.aprio > 1 for outcome in env.lost):
+            env.error("a frame of a priority that was not sent lost")
+        if any(counters[reason] for reason in regs.DROP_REASONS):
+            env.error(f"queue drop counters {counters} with only overrun drops")
+        status = await env.read(regs.INT_STATUS)
+        if status >> regs.INT_LOSSLESS_DROP & 1:
+            env.error(f"INT_STATUS 0x{status:02x} raises LOSSLESS_DROP for overrun drops")
+        env.check()
+
+    await watchdog(body(), 400000)
+
+
+@cocotb.test()
+async def cap_on_both_classes(dut):
+    """With the buffer filled close to the cap, lossless and lossy frames that would fit their floors are dropped for
+    the cap, and a lossless one raises LOSSLESS_DROP."""
+    env = CovEnv(dut, seed=809)
+    qpn = 0x000B61
+    fill_prio, lossless_prio = 0, 1
+
+    async def body():
+        # both queues take every cell on their floors, so only the cap can refuse a frame
+        queue_regs = {(fill_prio, regs.Q_FLOOR): 16383, (lossless_prio, regs.Q_FLOOR): 16383}
+        await env.bring_up(qpns=(qpn,), shared_pool=0, queue_regs=queue_regs,
+                           port_regs={regs.P_CFG: (1 << lossless_prio) << 8 | fill_prio << 1})
+        env.driver.set_rate(0, None)
+        env.host.pause = True
+        env.credit_hold = True
+
+        frames, rest = divmod(CAP_FILL, JUMBO_CELLS)
+        for index in range(frames):
+            await env.send(packets.udp_sized(64 * JUMBO_CELLS - 4, seed=index))
+        await env.send(packets.udp_sized(64 * rest - 4, seed=frames))
+        await env.wait_mac()
+        await ClockCycles(dut.clk, 400)
+        if env.model.charged_total != CAP_FILL:
+            env.error(f"the model charges {env.model.charged_total} cells after the fill, {CAP_FILL} planned")
+
+        # each probe is decided alone, with no cells of another frame held
+        records = []
+        for psn in range(6):
+            records.append(await env.send(tagged(qpn, PROBE_LENGTH, psn, lossless_prio)))
+            await env.wait_mac()
+            await ClockCycles(dut.clk, 100)
+        for index in range(4):
+            records.append(await env.send(packets.udp_sized(PROBE_LENGTH, seed=100 + index)))
+            await env.wait_mac()
+            await ClockCycles(dut.clk, 100)
+        reasons = [record.outcome.reason for record in records]
+        if reasons != ["ok"] + ["CAP"] * 9:
+            env.error(f"the model gives {reasons}")
+
+        await env.check_counters()
+        await check_interrupt(env, regs.INT_LOSSLESS_DROP, "LOSSLESS_DROP")
+        env.model.int_status = 0
+        await release_output(env)
+        await env.finish(qpns=(qpn,))
+
+    await watchdog(body(), 600000)
