@@ -90,19 +90,20 @@ Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                         (ps)      (ps)       WNS (ps)  TNS (ps)
 =====  =======  =========  ===========  ========  =========  ========  ========
 KP1    153,396  46,098     574,688      7         667        296       0
-KP4    255,407  76,004     601,941      26        659        107       0
+KP4    254,021  75,492     601,801      57        619        141       0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
 Both builds meet both figures. By the fan-out figure the worst endpoints of
-both builds are the 64-bit statistics counters in ``u_csr_pm``, and the worst
-admission endpoints meet the clock by 331 ps in KP1 (the ECN base in
-``u_ecn``) and 233 ps in KP4 (the shared total). The stage-2 shared key
-(``u_admission.u_admit.ad_key_pre_s2``) meets it by 399 ps in KP4 and 874 ps
-in KP1. The estimate is worst in both builds on the bank sleep path into the
-free list RAM's write data, listed below. That path was not changed, and it
-gave 32 ps (KP1) and 118 ps (KP4) on the RTL before the shared key was
+both builds are the 64-bit statistics counters in ``u_csr_pm`` (296 ps in KP1,
+141 ps in KP4). In KP4 the admission unit's worst endpoint is the shared total
+(181 ps), and the stage-2 shared key (``u_admission.u_admit.ad_key_pre_s2``)
+met the clock by 399 ps in KP4 and 874 ps in KP1 in the run before the ingress
+cell fix of D-17. The estimate is worst in both builds on the bank sleep path
+into the free lists of ``u_link``, listed below. That path was not changed, and
+it gave 32 ps (KP1) and 118 ps (KP4) on the RTL before the shared key was
 restructured, so these two figures are within the spread between runs
-described below.
+described below. The table is from the netlists that ``make cg-tables`` made
+for the present RTL.
 
 Before the shared key was formed from candidates (Timing structure, Shared
 key), KP4 missed by the fan-out figure by 27 ps on three endpoints (total
