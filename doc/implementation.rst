@@ -359,21 +359,17 @@ build is taken whole in one run.
 =====  ====================  ===============  =========  ======================
 Build  Result                Compare points   Wall time  Target
 =====  ====================  ===============  =========  ======================
-KP1    equivalent            17,317           604 s      ``make eqcheck-kp1``
-KP4    equivalent            19,021           3,280 s    ``make eqcheck-kp4``
+KP1    equivalent            17,329           287 s      ``make eqcheck-kp1``
+KP4    equivalent            24,265           441 s      ``make eqcheck-kp4``
 =====  ====================  ===============  =========  ======================
 
-These runs were made on the RTL of commit ae7a8bc, before the fixes of the
-start from X (``doc/design_review.rst``, D-14 to D-16), and were not run again
-after them. Both ended with exit 0. The compare points are the output bits
-(1,333 in KP1 and 1,345 in KP4), the register inputs that the checker compares
-directly (1,080 and 2,772) and the 14,904 pins of the 204 macros of each build
-(160 ``fakeram7_2048x39`` and 44 ``fakeregfile_128x64``). The references hold
-45,166 and 76,820 register bits and the netlists 44,717 and 76,273. The wall
-times were measured with the other jobs of an 8-core machine running (load
-average 22 to 37), where KP4 got about half a core a thread, so KP4 came
-within 320 s of its budget. With the control rule on, three KP1 runs had ended
-with no answer after 17 to 31 minutes.
+Both runs took the RTL as it is on main and ended with exit 0. The macros
+compared at their pins number 204 in KP1 and 240 in KP4, where the 36
+``fakeregfile_128x64`` macros of the ingress cell queues are added. The wall
+times were measured on an 8-core machine that other jobs kept loaded (load
+average about 8 to 15). An earlier KP4 run on the RTL before the ingress cell
+queues took 3,280 s under a load average of 22 to 37. With the control rule
+on, three KP1 runs had ended with no answer after 17 to 31 minutes.
 
 Gate-level simulation
 ---------------------
@@ -399,24 +395,23 @@ frame on every port, after which the host drains every queue.
 =====  ==========================================  ==========  ==================
 Build  Result                                      Wall time   Target
 =====  ==========================================  ==========  ==================
-KP1    passed: 15 packets as the model, the ICRC   960 s       ``make gls-kp1``
+KP1    passed: 15 packets as the model, the ICRC   496 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
-       and one XON frame, 6,900 cycles
-KP4    passed: 57 packets as the model, the ICRC   637 s       ``make gls-kp4``
+       and one XON frame, 20,709 ns simulated
+KP4    passed: 57 packets as the model, the ICRC   988 s       ``make gls-kp4``
        drop of each port, 13 marks and 4 CNP
        requests, one XOFF and one XON frame on
        each port, 33,522 ns simulated
 =====  ==========================================  ==========  ==================
 
-The KP1 netlist was synthesized from the RTL of commit 3a095e1 and the KP4
-netlist from that of commit 1364dcc, which holds the ingress cell queues and
-the fix of D-17 (Design review, Faults found in the RTL). The wall times are
-those of an 8-core machine that other jobs kept loaded, with a load average of
-11 to 22 for KP1 and about 7 to 9 for KP4. The same test
-also runs on the RTL started from X, with the bound checkers and without the
-two-state option (``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``). Both
-builds pass there, KP1 with 15 packets as the model in 60 s and KP4 with 57
-packets and an XOFF and an XON frame on each port in 104 s.
+Both netlists were synthesized from the RTL as it is on main. The first KP4
+run on the ingress cell queues failed with unknown host data and an unknown
+ECC flag, which led to the fix of D-17 (Design review, Faults found in the
+RTL). The wall times are those of an 8-core machine that other jobs kept
+loaded. The same test also runs on the RTL started from X, with the bound
+checkers and without the two-state option (``make gls-rtl-x-kp1`` and ``make
+gls-rtl-x-kp4``). Both builds pass there, KP1 with 15 packets as the model in
+16 s and KP4 with 57 packets and an XOFF and an XON frame on each port in 32 s.
 
 Before the fixes the KP4 netlist stopped on ``cnp_tvalid`` at X at 13,868 ns,
 eight cycles after its first frame began, and the KP4 RTL from X lost 30
@@ -475,17 +470,17 @@ Each run samples the 17 outputs in 8,102 cycles after reset.
 =====================  ==========================================  ===========================
 Run                    Result                                      Target
 =====================  ==========================================  ===========================
-KP1 netlist from X     passed in 987 s                             ``make xstart-netlist-kp1``
-KP4 netlist from X     passed in 422 s                             ``make xstart-netlist-kp4``
-KP1 RTL from X         passed                                      ``make xstart-rtl-x-kp1``
-KP4 RTL from X         passed                                      ``make xstart-rtl-x-kp4``
-KP1 RTL, random        passed                                      ``make xstart-rtl-kp1``
+KP1 netlist from X     passed in 520 s                             ``make xstart-netlist-kp1``
+KP4 netlist from X     passed in 755 s                             ``make xstart-netlist-kp4``
+KP1 RTL from X         passed in 14 s                              ``make xstart-rtl-x-kp1``
+KP4 RTL from X         passed in 19 s                              ``make xstart-rtl-x-kp4``
+KP1 RTL, random        passed in 18 s                              ``make xstart-rtl-kp1``
 two-state start
-KP4 RTL, random        passed                                      ``make xstart-rtl-kp4``
+KP4 RTL, random        passed in 15 s                              ``make xstart-rtl-kp4``
 two-state start
 =====================  ==========================================  ===========================
 
-The KP4 netlist run was made on the RTL of commit 1364dcc.
+Every run took the RTL as it is on main.
 
 Before the fixes both netlists and both RTL builds from X left ``host_tlast``
 unknown until the first packet left, because the last bit of the host output
