@@ -683,36 +683,33 @@ The cover points of the test plan are covergroups in ``dv/checkers/*_cov.sv``,
 bound into ``kp_top`` and its units and compiled into the top-level models
 only. Their minimum hits are in ``dv/coverage/cover_points.txt``.
 
-The whole suite has not yet been run with coverage on. The figures below are
-the report that ``make coverage`` prints, taken over the merged data of the 7
-runs that had finished (``top_kp4_qchannel``, ``top_qchannel``,
-``top_qp_wait``, ``top_rate``, ``top_rate_overload``, ``top_rate_sweep`` and
-``top_stat_wait``). No unit test is among them, so they are not the figures of
-the suite.
+The figures below are the report of ``make coverage`` in a clean-clone run of
+``.ci/run``, over every unit and top-level test of both builds.
 
 ================  ============  =======  ===========  =======
 Unit              Lines         Share    Branches     Share
 ================  ============  =======  ===========  =======
-``kp_admission``  8 of 8        100.0 %  2 of 2       100.0 %
-``kp_admit``      248 of 252    98.4 %   95 of 98     96.9 %
-``kp_buf``        120 of 122    98.4 %   45 of 48     93.8 %
-``kp_csr_pm``     377 of 417    90.4 %   173 of 202   85.6 %
-``kp_ecn``        85 of 88      96.6 %   18 of 22     81.8 %
-``kp_icrc``       305 of 313    97.4 %   127 of 129   98.4 %
-``kp_ingress``    146 of 172    84.9 %   51 of 58     87.9 %
-``kp_link``       399 of 412    96.8 %   164 of 172   95.3 %
-``kp_parser``     126 of 128    98.4 %   74 of 76     97.4 %
-``kp_pfc``        85 of 89      95.5 %   26 of 28     92.9 %
-``kp_qpctx``      191 of 202    94.6 %   79 of 85     92.9 %
-``kp_sched``      179 of 179    100.0 %  63 of 64     98.4 %
-``lib``           85 of 87      97.7 %   33 of 34     97.1 %
-whole             2354 of 2469  95.3 %   950 of 1018  93.3 %
+``kp_admission``  14 of 14      100.0 %  4 of 4       100.0 %
+``kp_admit``      260 of 260    100.0 %  92 of 92     100.0 %
+``kp_buf``        120 of 120    100.0 %  48 of 48     100.0 %
+``kp_csr_pm``     418 of 418    100.0 %  199 of 202   98.5 %
+``kp_ecn``        88 of 88      100.0 %  22 of 22     100.0 %
+``kp_icrc``       346 of 346    100.0 %  128 of 129   99.2 %
+``kp_ingress``    171 of 175    97.7 %   66 of 68     97.1 %
+``kp_link``       418 of 418    100.0 %  178 of 178   100.0 %
+``kp_parser``     126 of 128    98.4 %   76 of 76     100.0 %
+``kp_pfc``        89 of 89      100.0 %  27 of 28     96.4 %
+``kp_qpctx``      186 of 186    100.0 %  75 of 75     100.0 %
+``kp_sched``      187 of 187    100.0 %  66 of 66     100.0 %
+``lib``           102 of 102    100.0 %  44 of 44     100.0 %
+whole             2525 of 2531  99.8 %   1025 of 1032 99.3 %
 ================  ============  =======  ===========  =======
 
-In those runs 19 of the 155 cover points reached their minimum. The four
-reset bins that they also show are not counted, because the models of those
-runs sampled the reset at time zero from random start values, which the
-cover module no longer does.
+All 155 cover points reached their minimum. Until the model build failed on
+an implicit net, the admission cover points were bound to names that the
+split of ``kp_admit`` had removed, so they read zero without an error. A
+burst into sleeping banks is counted from the first cell written after seven
+banks fell asleep, because a bank can wake ahead of that write.
 
 Not run
 =======
