@@ -124,23 +124,10 @@ class StagedModel(KpModel):
     def _charge_high(self, port, prio, cells, low_floor):
         qid = 8 * port + prio
         high = self.high[qid]
-        floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
-        to_floor = min(cells, max(floor - high.floor_used, 0))
-        rest = cells - to_floor
-        shared_total = sum(queue.shared_used for queue in self.queues)
-        free = max(self.cfg(regs.SHARED_POOL) - shared_total, 0)
-        alpha = self.queue_cfg(port, prio, regs.Q_ALPHA)
-        alpha = alpha - 16 if alpha & 8 else alpha
-        threshold = min(free << alpha if alpha >= 0 else free >> -alpha, 32767)
-        shared_ok = rest == 0 or (rest <= free and high.shared_used < threshold)
-        lossless = self.lossless(port, prio)
-        to_headroom = lossless and rest > 0 and (high.xoff or not shared_ok)
-        high.floor_used += to_floor
-        if to_headroom:
-            high.hdrm_used += rest
-        else:
-            high.shared_used += rest
-        if lossless and (high.occupancy > floor + self.queue_cfg(port, prio, regs.Q_XOFF) or to_headroom):
+        to_floor, rest = self.floor_split(high, port, prio, cells)
+        shared_ok = self.shared_check(high, port, prio, rest)
+        to_headroom = self.lossless(port, prio) and rest > 0 and (high.xoff or not shared_ok)
+        if self.apply_charge(high, port, prio, to_floor, rest, to_headroom):
             self._set_high(qid, True)
 
     def _set_high(self, qid, state):
@@ -181,17 +168,9 @@ class StagedModel(KpModel):
         cancelled = min(self.debt[qid], charge.cells)
         self.debt[qid] -= cancelled
         cells = charge.cells - cancelled
-        floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
-        to_floor = min(cells, max(floor - certain.floor_used, 0))
-        rest = cells - to_floor
-        lossless = self.lossless(port, prio)
-        to_headroom = lossless and rest > 0 and certain.xoff and certain.since <= charge.earliest
-        certain.floor_used += to_floor
-        if to_headroom:
-            certain.hdrm_used += rest
-        else:
-            certain.shared_used += rest
-        if lossless and (certain.occupancy > floor + self.queue_cfg(port, prio, regs.Q_XOFF) or to_headroom):
+        to_floor, rest = self.floor_split(certain, port, prio, cells)
+        to_headroom = self.lossless(port, prio) and rest > 0 and certain.xoff and certain.since <= charge.earliest
+        if self.apply_charge(certain, port, prio, to_floor, rest, to_headroom):
             self._set_certain(qid, True)
 
     def _release_certain(self, qid):

@@ -505,6 +505,32 @@ class KpModel:
         self.held_frames = kept
         return total
 
+    # the pool rules, shared by the model's queues and the bounds that follow them
+    def floor_split(self, counts, port, prio, cells):
+        """The cells of a charge that go to the queue's floor, and the rest."""
+        to_floor = min(cells, max(self.queue_cfg(port, prio, regs.Q_FLOOR) - counts.floor_used, 0))
+        return to_floor, cells - to_floor
+
+    def shared_check(self, counts, port, prio, rest):
+        """Whether rest cells pass the shared check, with the dynamic threshold of the queue's ALPHA."""
+        shared_total = sum(q.shared_used for q in self.queues)
+        free = max(self.cfg(regs.SHARED_POOL) - shared_total, 0)
+        alpha = self.queue_cfg(port, prio, regs.Q_ALPHA)
+        alpha = alpha - 16 if alpha & 8 else alpha
+        threshold = min(free << alpha if alpha >= 0 else free >> -alpha, 32767)
+        return rest == 0 or (rest <= free and counts.shared_used < threshold)
+
+    def apply_charge(self, counts, port, prio, to_floor, rest, to_headroom):
+        """Adds a charge to the counts and tells whether it takes a lossless queue into XOFF."""
+        counts.floor_used += to_floor
+        if to_headroom:
+            counts.hdrm_used += rest
+        else:
+            counts.shared_used += rest
+        lossless = bool((self.port_cfg(port, regs.P_CFG) >> (8 + prio)) & 1)
+        floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
+        return lossless and (counts.occupancy > floor + self.queue_cfg(port, prio, regs.Q_XOFF) or to_headroom)
+
     def _admit(self, port, hdr, aprio, cells, now_us, cycle=None):
         stats = self.port_stats[port]
         qid = 8 * port + aprio
@@ -530,16 +556,8 @@ class KpModel:
             stats["QP_LIMIT_MARK"] += 1
 
         # pool check
-        floor = self.queue_cfg(port, aprio, regs.Q_FLOOR)
-        to_floor = min(cells, max(floor - queue.floor_used, 0))
-        rest = cells - to_floor
-        shared_total = sum(q.shared_used for q in self.queues)
-        free = max(self.cfg(regs.SHARED_POOL) - shared_total, 0)
-        alpha = self.queue_cfg(port, aprio, regs.Q_ALPHA)
-        alpha = alpha - 16 if alpha & 8 else alpha
-        threshold = free << alpha if alpha >= 0 else free >> -alpha
-        threshold = min(threshold, 32767)
-        shared_ok = rest == 0 or (rest <= free and queue.shared_used < threshold)
+        to_floor, rest = self.floor_split(queue, port, aprio, cells)
+        shared_ok = self.shared_check(queue, port, aprio, rest)
         to_headroom = False
         if not lossless or (shared_ok and not queue.xoff):
             if not shared_ok:
@@ -567,15 +585,11 @@ class KpModel:
             stats["ECN_MARK"] += 1
 
         # charge
-        queue.floor_used += to_floor
+        to_headroom = to_headroom and rest > 0
         if to_headroom:
-            queue.hdrm_used += rest
             self.hdrm_port_used[port] += rest
-        else:
-            queue.shared_used += rest
         self.charged_total += cells
-        if lossless and (queue.occupancy > floor + self.queue_cfg(port, aprio, regs.Q_XOFF) or
-                         (to_headroom and rest)):
+        if self.apply_charge(queue, port, aprio, to_floor, rest, to_headroom):
             self._set_xoff(queue, True)
         stats["ADMIT"] += 1
         gen = 0
