@@ -48,6 +48,8 @@ DEFAULT_TESTS = {
     "rtl/lib/kp_skid.v": "lib_skid",
     "rtl/lib/kp_secded_enc.v": "lib_secded_enc",
     "rtl/lib/kp_secded_dec.v": "lib_secded_dec",
+    "rtl/lib/kp_secded_syndrome.v": "lib_secded_dec",
+    "rtl/lib/kp_secded_correct.v": "lib_secded_dec",
     "rtl/lib/kp_ram_sp.v": "lib_ram_sp_64x16",
     "rtl/lib/kp_ram_1r1w.v": "lib_ram_1r1w_32x16",
     "rtl/lib/kp_clock_gate.v": "lib_clock_gate",

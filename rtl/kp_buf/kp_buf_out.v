@@ -16,7 +16,6 @@ module kp_buf_out (
 
   `include "kp_params.vh"
   `include "kp_records.vh"
-  `include "kp_secded.vh"
 
   localparam LANE_W = 64;
   localparam CHECK_W = 8;
@@ -77,20 +76,12 @@ module kp_buf_out (
   assign bf_code_s1 = bf_bank_rdata[bf_bank_s1*KP_BANK_WORD_W+:KP_BANK_WORD_W];
 
   genvar lane;
-  genvar check;
-  genvar data_bit;
   generate
     for (lane = 0; lane < KP_ECC_LANES; lane = lane + 1) begin : g_syn
-      for (check = 0; check < CHECK_W; check = check + 1) begin : g_check
-        wire [LANE_W-1:0] covered;
-
-        for (data_bit = 0; data_bit < LANE_W; data_bit = data_bit + 1) begin : g_bit
-          localparam [CHECK_W-1:0] COLUMN = secded_column(data_bit);
-          assign covered[data_bit] = COLUMN[check] && bf_code_s1[lane*CODE_W+data_bit];
-        end
-
-        assign bf_syn_s1[lane*CHECK_W+check] = (^covered) ^ bf_code_s1[lane*CODE_W+LANE_W+check];
-      end
+      kp_secded_syndrome u_syndrome (
+          .code_in (bf_code_s1[lane*CODE_W+:CODE_W]),
+          .syndrome(bf_syn_s1[lane*CHECK_W+:CHECK_W])
+      );
     end
   endgenerate
 
@@ -125,34 +116,21 @@ module kp_buf_out (
   end
 
   // lane correction
-  wire [KP_CELL_W-1:0] bf_flip_s2;
-  wire [KP_ECC_LANES*CHECK_W-1:0] bf_check_flip_s2;
   wire [KP_CELL_W-1:0] bf_data_s2;
   wire [KP_ECC_LANES-1:0] bf_single_s2;
   wire [KP_ECC_LANES-1:0] bf_double_s2;
 
   generate
     for (lane = 0; lane < KP_ECC_LANES; lane = lane + 1) begin : g_fix
-      wire [CHECK_W-1:0] syndrome = bf_syn_s2[lane*CHECK_W+:CHECK_W];
-
-      for (data_bit = 0; data_bit < LANE_W; data_bit = data_bit + 1) begin : g_data
-        localparam [CHECK_W-1:0] COLUMN = secded_column(data_bit);
-        assign bf_flip_s2[lane*LANE_W+data_bit] = (syndrome == COLUMN);
-      end
-
-      for (check = 0; check < CHECK_W; check = check + 1) begin : g_check
-        localparam [CHECK_W-1:0] COLUMN = 1 << check;
-        assign bf_check_flip_s2[lane*CHECK_W+check] = (syndrome == COLUMN);
-      end
-
-      // a nonzero syndrome that matches no column is uncorrectable
-      assign bf_single_s2[lane] = |{bf_flip_s2[lane*LANE_W+:LANE_W],
-                                    bf_check_flip_s2[lane*CHECK_W+:CHECK_W]};
-      assign bf_double_s2[lane] = (|syndrome) && !bf_single_s2[lane];
+      kp_secded_correct u_correct (
+          .data_in   (bf_raw_s2[lane*LANE_W+:LANE_W]),
+          .syndrome  (bf_syn_s2[lane*CHECK_W+:CHECK_W]),
+          .data_out  (bf_data_s2[lane*LANE_W+:LANE_W]),
+          .err_single(bf_single_s2[lane]),
+          .err_double(bf_double_s2[lane])
+      );
     end
   endgenerate
-
-  assign bf_data_s2 = bf_raw_s2 ^ bf_flip_s2;
 
   // output register
   reg bf_valid_s3;
