@@ -36,8 +36,7 @@ export PLACE_DENSITY ?= 0.60
 # front of the pins. Rows and supply straps keep the same distance, which
 # leaves the channels to the wires into the pins. The RAM wrapper tiles from
 # the 64-deep register file because the router left spacing faults at the
-# pins of the 128-deep one in channels of 2 and 6 um alike. No whole layout
-# has been run on the 64-deep tiles yet.
+# pins of the 128-deep one in channels of 2 and 6 um alike.
 export MACRO_PLACE_HALO = 6 2
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
@@ -45,9 +44,9 @@ export MACRO_ROWS_HALO_Y = 2
 # Recovery and removal checks are left out until placement has buffered the
 # reset net, because it leaves synthesis unbuffered with a fan-out of tens of
 # thousands and would otherwise steer the repairs before placement. They are
-# turned on again before the clock tree is built, together with the latency of
-# the neighbours' clock, and from there on both are carried in the SDC of each
-# stage.
+# turned on again before the clock tree is built, where the port delays are
+# also moved onto the tree, and from there on both are carried in the SDC of
+# each stage.
 export PRE_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))pnr_data_pins.tcl
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_clock_tree.tcl
 

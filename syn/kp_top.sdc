@@ -14,13 +14,12 @@ set port_delay_min 50
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # neighbours
-# The registers that drive the inputs sit at the end of a clock tree of their
-# own, so the input delays refer to a virtual copy of clk, whose source
-# latency the layout sets once the block's own tree exists
-# (pnr_clock_tree.tcl). The output delays refer to clk itself, which takes the
-# capturing registers to have no tree. That costs the outputs the block's
-# insertion delay in setup and leaves their hold checks to the clock-to-output
-# time.
+# The registers that drive the inputs and take the outputs sit at the end of
+# clock trees of their own. Until the block's own tree exists, the inputs
+# refer to a virtual copy of clk and the outputs to clk itself, both ideal.
+# From the clock tree on, the layout moves every port delay to the clock pin
+# of one register of the block (pnr_clock_tree.tcl), so that the neighbours'
+# edges carry the tree's latency at each corner.
 create_clock -name clk_io -period $clock_period
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
