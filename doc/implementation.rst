@@ -32,14 +32,16 @@ Input delay            max 600, min 50     Every input but ``clk`` is taken
                                            neighbours are taken to use a fifth
                                            of the cycle. The minimum is a
                                            clock-to-output at the fast corner.
-                                           Both refer to ``clk_io``, a virtual
-                                           copy of ``clk``.
-``clk_io`` latency     none, then early    From the clock tree on, the layout
-                       550 and late 1,200  takes the registers that drive the
-                                           inputs to sit behind a tree like the
-                                           block's own (Layout)
+                                           Until the clock tree exists, both
+                                           refer to ``clk_io``, a virtual copy
+                                           of ``clk``.
 Output delay           max 600, min 50     As for inputs, on every output,
                                            against ``clk`` itself
+Port delays in layout  the same values,    From the clock tree on, the layout
+                       moved onto a        refers every port delay to the
+                       register's clock    clock pin of the reset
+                       pin                 synchronizer's last register
+                                           (Layout)
 ``rst_n``              false path from     At the top it only clears the reset
                                            synchronizer. A unit built alone
                                            times it as an input, since it then
@@ -73,13 +75,14 @@ the asynchronous resets, whose tree is built in layout.
 Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                         (ps)      (ps)       WNS (ps)  TNS (ps)
 =====  =======  =========  ===========  ========  =========  ========  ========
-KP1    173,466  55,917     582,010      229       901        230       0
+KP1    179,775  57,964     582,782      339       867        187       0
 KP4    276,721  85,401     616,169      142       835        21        0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
 Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL that
 the layouts, the equivalence checks and the clock-gate tables of this release
-were taken from. The ``fakeram7_2048x39`` and ``fakeregfile_64x64`` macros
+were taken from. Moving the read check of ``kp_buf`` onto the library's SECDED
+modules left the KP4 netlist the same to the byte and changed the KP1 one. The ``fakeram7_2048x39`` and ``fakeregfile_64x64`` macros
 take most of the area. The admission pipeline was not synthesized alone on
 this RTL. Both builds meet the clock by both figures, but KP4 keeps less than
 the 150 ps that the layout needs as margin, by both figures, on the paths
@@ -119,16 +122,16 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_link         0 of 16,873      230       0 of 32,692      21
-u_admission    0 of 8,635       308       0 of 12,363      259
-u_icrc         0 of 2,714       625       0 of 3,933       519
-u_ingress      0 of 3,809       695       0 of 10,611      727
-u_csr_pm       0 of 9,261       732       0 of 27,714      514
-u_sched        0 of 12,332      806       0 of 12,406      858
-u_parser       0 of 1,261       978       0 of 2,026       792
-u_pfc          0 of 461         1,117     0 of 1,834       412
-u_buf          0 of 21,548      1,169     0 of 21,592      1,220
-Output ports   0 of 930         1,970     0 of 1,286       1,813
+u_link         0 of 16,873      306       0 of 32,692      21
+u_admission    0 of 8,635       187       0 of 12,363      259
+u_icrc         0 of 2,714       670       0 of 3,933       519
+u_ingress      0 of 3,809       555       0 of 10,611      727
+u_csr_pm       0 of 11,230      781       0 of 27,714      514
+u_sched        0 of 12,332      634       0 of 12,406      858
+u_parser       0 of 1,261       1,113     0 of 2,026       792
+u_pfc          0 of 461         1,135     0 of 1,834       412
+u_buf          0 of 21,548      1,209     0 of 21,592      1,220
+Output ports   0 of 930         1,967     0 of 1,286       1,813
 =============  ===============  ========  ===============  ========
 
 No endpoint fails. The ten worst paths of each unit, with every cell, are in
@@ -205,7 +208,9 @@ Bank awake flags       Each bank's awake flag is a register set from the next sl
 Read check             The SECDED syndrome of each lane is formed from the selected
 (``kp_buf_out``)       bank word and registered in stage 2 with the data bits, so
                        stage 3 corrects the data and forms the error flags from eight
-                       registered bits per lane. The read latency is unchanged.
+                       registered bits per lane. The read latency is unchanged. The
+                       two halves are the library's ``kp_secded_syndrome`` and
+                       ``kp_secded_correct``, which ``kp_secded_dec`` also joins.
 Held and rollback      The held count is a carry-select sum: the late write, rollback
 counts (``kp_link``,   free, result pick and decrement meet only the low 8 bits, whose
 ``kp_link_roll``)      sum moves the high bits by at most one either way, and the high
@@ -368,10 +373,10 @@ build is taken whole in one run.
 ==========  ==========  =========  ==============================
 Netlist     Result      Wall time  Target
 ==========  ==========  =========  ==============================
-KP1         equivalent  759 s      ``make equiv-kp1``
-KP4         equivalent  319 s      ``make equiv-kp4``
-KP1 routed  equivalent  206 s      ``make equiv-routed-kp1``
-KP4 routed  equivalent  364 s      ``make equiv-routed-kp4``
+KP1         equivalent  276 s      ``make equiv-kp1``
+KP4         equivalent  483 s      ``make equiv-kp4``
+KP1 routed  equivalent  254 s      ``make equiv-routed-kp1``
+KP4 routed  equivalent  512 s      ``make equiv-routed-kp4``
 ==========  ==========  =========  ==============================
 
 Every run ended with exit 0. The routed rows take the final netlist of the
@@ -379,7 +384,8 @@ layout (``6_final.v``), with its clock tree, hold buffers and resized cells,
 against the same reference and stages, and the layout started from the very
 netlist of the row above it. Every row took the RTL as it is on main. The macros compared at their pins number 226 in KP1 and 300 in KP4.
 The wall times were measured on an 8-core machine that the layouts and the
-CI run kept loaded. With the control rule on, three KP1 runs of an earlier
+gate-level runs kept loaded. The routed netlists are those of the layouts
+that miss hold (Layout, Results), which does not bear on their logic. With the control rule on, three KP1 runs of an earlier
 release had ended with no answer after 17 to 31 minutes.
 
 Gate-level simulation
@@ -408,21 +414,22 @@ frame on every port, after which the host drains every queue.
 =====  ==========================================  ==========  ==================
 Build  Result                                      Wall time   Target
 =====  ==========================================  ==========  ==================
-KP1    passed: 15 packets as the model, the ICRC   935 s       ``make gls-kp1``
+KP1    passed: 15 packets as the model, the ICRC   311 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
        and one XON frame, 20,709 ns simulated
-KP4    passed: 57 packets as the model, the ICRC   1,607 s     ``make gls-kp4``
+KP4    passed: 57 packets as the model, the ICRC   602 s       ``make gls-kp4``
        drop of each port, 13 marks and 4 CNP
        requests, one XOFF and one XON frame on
        each port, 33,522 ns simulated
 =====  ==========================================  ==========  ==================
 
 Both netlists were synthesized from the RTL as it is on main, and the wall
-times are those of an 8-core machine that the layouts kept loaded. The
+times are those of an 8-core machine that the layouts and the equivalence
+runs kept loaded. The
 routed netlists were not simulated. The same test also runs on the RTL
 started from X, with the bound checkers and without the two-state option
 (``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``). Both builds pass there,
-KP1 in 12 s and KP4 in 16 s.
+KP1 in 8 s and KP4 in 19 s.
 
 Before the fixes the KP4 netlist stopped on ``cnp_tvalid`` at X at 13,868 ns,
 eight cycles after its first frame began, and the KP4 RTL from X lost 30
@@ -481,13 +488,13 @@ Each run samples the 17 outputs in 8,102 cycles after reset.
 =====================  ==========================================  ===========================
 Run                    Result                                      Target
 =====================  ==========================================  ===========================
-KP1 netlist from X     passed in 708 s                             ``make xstart-netlist-kp1``
-KP4 netlist from X     passed in 684 s                             ``make xstart-netlist-kp4``
-KP1 RTL from X         passed in 29 s                              ``make xstart-rtl-x-kp1``
-KP4 RTL from X         passed in 45 s                              ``make xstart-rtl-x-kp4``
-KP1 RTL, random        passed in 30 s                              ``make xstart-rtl-kp1``
+KP1 netlist from X     passed in 340 s                             ``make xstart-netlist-kp1``
+KP4 netlist from X     passed in 416 s                             ``make xstart-netlist-kp4``
+KP1 RTL from X         passed in 12 s                              ``make xstart-rtl-x-kp1``
+KP4 RTL from X         passed in 14 s                              ``make xstart-rtl-x-kp4``
+KP1 RTL, random        passed in 13 s                              ``make xstart-rtl-kp1``
 two-state start
-KP4 RTL, random        passed in 40 s                              ``make xstart-rtl-kp4``
+KP4 RTL, random        passed in 14 s                              ``make xstart-rtl-kp4``
 two-state start
 =====================  ==========================================  ===========================
 
@@ -508,7 +515,7 @@ Checks
 
 Synthesis refuses a combinational loop, and all four runs completed. The only
 latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
-``kp_clock_gate`` (360 in KP1 and 924 in KP4, from ``make synth-kp1`` and
+``kp_clock_gate`` (379 in KP1 and 936 in KP4, from ``make synth-kp1`` and
 ``make synth-kp4``), and ``make synth`` fails on any other.
 
 Layout
@@ -555,17 +562,25 @@ turned them on in the earlier layouts was named by a variable that this
 version of the flow does not read, so those layouts never timed them, and the
 layout check now fails a layout whose sign-off report does not.
 
-The same hook gives the virtual clock ``clk_io`` of the input delays a source
-latency of 550 ps early and 1,200 ps late. The registers that drive the inputs
-are taken to sit behind a clock tree like the block's own, whose insertion
-delay a trial layout of KP4 measured at 579 to 783 ps at the fast corner and
-935 to 1,216 ps at the slow one. With no latency there, the inputs were timed
-against a driver without a tree. The hold repair then put a delay line of
-about 1 ns at the fast corner, and over 3 ns at the slow one, in front of
-every register fed from a port, and in that trial the inputs of the PFC
-transmit logic, whose registers sit behind their port's clock gate, failed
-setup by up to 110 ps. The outputs stay timed against ``clk``, which costs
-their setup checks the block's own insertion delay.
+The same hook moves every port delay onto the clock pin of the reset
+synchronizer's last register (``u_reset_sync.g_stage[1]``), an ungated
+register of the block, with the values of the port budget. The registers of
+the neighbours that drive the inputs and take the outputs are taken to sit at
+the end of a clock tree like the block's own, at that register's depth, so
+that the launch and capture edges at the ports carry its propagated latency at
+each corner. The skew between a neighbour's register and this one is taken as
+zero: the spread of the block's own leaves (about 290 ps at the slow corner in
+KP4) is not added to the port delays.
+
+The earlier layouts gave the inputs a virtual clock, ``clk_io``, with one
+fixed source latency (550 ps early, 1,200 ps late) for both corners, and timed
+the outputs against ``clk`` with no latency. The tree's latency at the fast
+corner is about 60 % of that at the slow one, so at the slow corner every
+register fed from a port was timed against a launch some 600 ps before its own
+clock, and the hold repair put a delay line of that length in front of it. In
+the first KP4 layout on the 64-deep tiles those lines left every input path
+that carried logic failing setup after routing (Results). The port delay
+trial below compared the two before the second layouts.
 
 After the final report, ``syn/pnr_report.tcl`` writes the cell, area, slack
 and routing figures of the layout together with the findings of the timing
@@ -625,63 +640,153 @@ The one-read one-write wrapper therefore tiles from ``fakeregfile_64x64``,
 and the host output buffer, which needed 16 entries, was moved into gated
 flops.
 
+Port delay trial
+----------------
+
+Run outside the repository on the KP4 netlist of ``make synth-kp4``, with the
+settings above: the floorplan and placement once (5 min 29 s with
+``NUM_CORES`` at 4), then the clock tree stage twice from that placement with
+``NUM_CORES`` at 2 (13 and 14 minutes), once with the fixed latency of
+``clk_io`` (A) and once with the input delays on the clock pin of the reset
+synchronizer's last register (B). In B the outputs stayed against ``clk``. B
+was then taken through global routing with one core.
+
+=================================================  ==================  ==================
+Figure, after the clock tree stage                 A (fixed latency)   B (register pin)
+=================================================  ==================  ==================
+Clock latency at register pins, slow corner        1,122 to 1,383 ps   1,375 to 1,665 ps
+Clock latency at register pins, fast corner        644 to 895 ps       748 to 1,045 ps
+Endpoints with hold violations before the repair   1,681               2,250
+Hold buffers inserted                              12,933              8,973
+Shortest path from an input, slow corner           689 ps              69 ps
+                                                   (``mac_rx_tdata``   (``pfc_tready``
+                                                   to the ingress,     to the PFC
+                                                   mostly hold         transmit logic,
+                                                   buffers)            no hold buffer)
+Setup WNS, slow corner                             -1,035 ps           -1,004 ps
+Hold WNS, slow / fast corner                       18.6 / 9.2 ps       16.3 / 4.4 ps
+=================================================  ==================  ==================
+
+The setup misses of both lie on the read check of ``kp_buf`` from the bank
+macros, which the repair after global routing closes in both builds. In B the
+reference register's clock arrived at 1,434 to 1,479 ps at the slow corner and
+812 to 837 ps at the fast one, so the inputs needed no delay line at either
+corner. B's tree came out about 250 ps longer than A's; the trial does not
+tell whether the port delays or the run's other inputs caused that. After
+global routing B kept 38.69 ps of setup slack at the slow corner on an output
+(``pfc_tdata[211]``, timed against ``clk`` with no latency) and 17.63 ps of
+hold slack. The hold repair after global routing inserted 27,711 buffers, of
+which about 20,000 came after its worst hold slack was already above zero:
+with a hold margin of 0 it pads ends that meet hold narrowly.
+
+The outputs were then moved onto the same register pin as the inputs, since
+against ``clk`` with no latency they lose the tree's whole insertion delay in
+setup, and were B's worst setup path. The whole layouts of both builds were
+run with that (Results).
+
 Results
 -------
 
 Both builds were laid out whole with ``make pnr-kp1`` and ``make pnr-kp4``
 from the netlists of the synthesis table above, at the same time, with
-``NUM_CORES`` at 4 each, on an 8-core machine that the CI run and the
-gate-level runs shared. The figures come from ``syn/pnr_check.py`` over the
-flow's final reports, with propagated clocks and extracted parasitics.
+``NUM_CORES`` at 3 (KP1) and 4 (KP4) on an 8-core machine that the
+equivalence and gate-level runs shared for part of the time. The figures come
+from ``syn/pnr_check.py`` over the flow's final reports, with propagated
+clocks and extracted parasitics. This is the second layout of each build on
+the 64-deep tiles, and the first with the port delays on the register pin.
 
 ==========================  ====================  ====================
 Figure                      KP1                   KP4
 ==========================  ====================  ====================
-Standard cells, macros      286,155, 226          406,946, 300
-Die (um)                    1,088.9 square        1,119.5 square
-Signal nets left unrouted   0 of 307,158          0 of 443,116
+Standard cells, macros      265,223, 226          402,497, 300
+Die (um)                    1,088.8 square        1,119.5 square
+Signal nets left unrouted   0 of 286,245          0 of 438,667
 Router DRC violations       0                     0
-Setup WNS, slow corner      4.94 ps               -192.49 ps
-                                                  (TNS -5,291.59 ps)
-Hold WNS, slow corner       0.89 ps               -20.62 ps
-                                                  (TNS -131.08 ps)
-Setup WNS, fast corner      716.24 ps             619.48 ps
-Hold WNS, fast corner       5.14 ps               -5.45 ps
-                                                  (TNS -21.86 ps)
+Setup WNS, slow corner      681.52 ps             289.84 ps
+Hold WNS, slow corner       -2.14 ps              -45.08 ps
+                            (TNS -2.14 ps)        (TNS -2,056.56 ps)
+Setup WNS, fast corner      1,629.10 ps           1,486.42 ps
+Hold WNS, fast corner       12.07 ps              -26.75 ps
+                                                  (TNS -800.55 ps)
+Hold buffers, clock tree    3,706, 24,375         8,767, 28,523
+stage and global routing
 Ports without a delay       none but ``clk``      none but ``clk``
 Unconstrained endpoints     none but the first    none but the first
                             register of the       register of the
                             ``qreqn``             ``qreqn``
                             synchronizer          synchronizer
-Wall time                   55 min 26 s           86 min 38 s
-Verdict                     passes                fails on setup and
-                                                  hold
+Wall time                   23 min 53 s           35 min 36 s
+Verdict                     fails on hold         fails on hold
 ==========================  ====================  ====================
 
-KP1 passes every check. In KP4 every failing setup endpoint is fed from an
-input port (``mac_rx_tvalid``, ``mac_rx_tkeep``, the register port, the
-credit return and the PFC grant), through a chain of hold buffers that the
-repair put in front of it. The worst path, from ``mac_rx_tvalid[1]`` to the
-Q-Channel state of ``u_csr_pm``, carries 44 of them, about 1.7 ns at the slow
-corner, and keeps 595 ps of hold slack at the fast corner and 1,128 ps at the
-slow one, so the chain is far longer than hold needs. The repair after global
-routing reported one endpoint with a hold violation and inserted 26,691 hold
-buffers (KP1 27,507), after 12,933 in the clock tree stage. The hold failures
-are 11 bits of one entry of the host output buffer (``u_sched.u_obuf``),
-between -0.2 ps and -20.6 ps, which detailed routing left behind the repair.
-This is the first of the two layouts of KP4 on the new memory arrangement,
-and the second was not run.
+Both builds route every net with no router DRC violation and meet setup at
+both corners, KP4 by 289.84 ps where the first layout missed by 192.49 ps. Both
+miss hold after detailed routing, on paths that the repair after global
+routing had left met. In KP1 one endpoint misses, a bit of entry 11 of the
+buffer's elastic write FIFO (``u_buf.u_wr.u_fifo``), by 2.14 ps at the slow
+corner. In KP4, 57 endpoints miss: 56 bits of the held metadata register of
+the scheduler's formatter (``u_sched.u_fmt.sc_hold_meta_s1``) and one of its
+rewrite stage, fed through one gate from the read check's output stage of
+``kp_buf`` (``u_buf.u_out.bf_side_s3``). Launch and capture sit behind two
+different clock gates, and the capture clock arrives 129 ps after the launch
+at the slow corner. These are the second layouts of both builds on the new
+arrangement, so the misses are listed as known issues with these figures.
+The best KP1 figures remain those of its first layout, on the RTL before the
+read check used the library's SECDED modules and with the fixed port latency:
+setup 4.94 ps and hold 0.89 ps at the slow corner, 716.24 ps and 5.14 ps at
+the fast one, a pass. The best KP4 figures are those above; its first layout
+ended with setup -192.49 ps and hold -20.62 ps at the slow corner.
+
+Post-route repair trial
+-----------------------
+
+The flow ends its timing repairs after global routing, so nothing repairs
+what detailed routing changes. A trial outside the repository loaded copies of
+both routed designs above (``5_2_route.odb``, before fill) in the flow's own
+set-up, extracted them with the platform's extraction rules (KP1 hold -2.20
+ps, KP4 hold -45.21 ps at the slow corner, within 0.1 ps of the final
+reports), and ran the router's post-route repair, ``repair_routed_timing``
+with the same extraction rules and its defaults otherwise, with two threads.
+It repairs on extracted parasitics, routes the changes again and keeps a
+round only if it helps.
+
+=============================  ====================  ====================
+Figure after the repair        KP1                   KP4
+=============================  ====================  ====================
+Rounds kept                    1                     2 (a third undone)
+Hold buffers inserted          1,166                 1,456 in round 1; in
+                                                     round 2, 14 slew
+                                                     buffers and 16 resized
+                                                     cells
+Router DRC after the last      0                     0
+kept round
+Setup WNS, slow / fast corner  683.13 / 1,629.23 ps  153.18 / 1,419.84 ps
+Hold WNS, slow / fast corner   41.16 / 19.57 ps      18.87 / 5.39 ps
+Wall time                      2 min 54 s            12 min 49 s
+=============================  ====================  ====================
+
+Both designs then met setup and hold at both corners on the trial's own
+extraction. The trial did not take them through fill and the final report,
+and the flow does not run this step: adding it as a hook after detailed
+routing (``POST_DETAIL_ROUTE_TCL``) and laying out both builds again is the
+next step for the hold misses above.
+
+The first KP4 layout on the 64-deep tiles, with the fixed port latency,
+routed clean and failed setup by 192.49 ps at the slow corner (TNS
+-5,291.59 ps), hold by 20.62 ps there and by 5.45 ps at the fast corner. Every
+failing setup endpoint was fed from an input port through a chain of hold
+buffers: the worst, from ``mac_rx_tvalid[1]``, carried 44 of them, about
+1.7 ns at the slow corner. Its repair after global routing inserted 26,691
+hold buffers, after 12,933 in the clock tree stage.
 
 A trial layout of KP4, run outside the repository on an earlier RTL with the
-64-deep register files and without the latency of ``clk_io``, routed with no
-DRC violation and no open net and failed setup by 110.15 ps at the slow
-corner, on the inputs of the PFC transmit logic. That run led to the clock
-latency of the inputs (Layout, above).
+64-deep register files and without any port latency, routed with no DRC
+violation and no open net and failed setup by 110.15 ps at the slow corner,
+on the inputs of the PFC transmit logic.
 
-The earlier layouts, with the 128-deep register files and the settings
-above less the ``clk_io`` latency, ended detailed routing with 5,059 to 6,952
-violations, nearly all at the register-file pins (Macro trials), and reached
-no final report.
+The earlier layouts, with the 128-deep register files, ended detailed routing
+with 5,059 to 6,952 violations, nearly all at the register-file pins (Macro
+trials), and reached no final report.
 
 Coverage
 ========
@@ -745,6 +850,8 @@ reached.
 Not run
 =======
 
-The second layout of KP4 on the new memory arrangement was not run. The
-netlists of the admission pipeline built alone were not checked, and the
-admission pipeline was not synthesized alone on the present RTL.
+No layout was run with the post-route repair of the trial above, and no
+third layout of either build was run. The routed netlists were checked for
+equivalence but not simulated. The netlists of the admission pipeline built
+alone were not checked, and the admission pipeline was not synthesized alone
+on the present RTL.
