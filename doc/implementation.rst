@@ -814,8 +814,7 @@ only. Their minimum hits are in ``dv/coverage/cover_points.txt``.
 
 The figures below are the report of ``make coverage`` in a clean-clone run of
 ``.ci/run``, over every unit and top-level test of both builds, on the RTL
-before the drop counter store was sized for the build's ports (a change to
-``kp_csr_drop`` and its instance only).
+as it is on main.
 
 ================  ============  =======  ============  =======
 Unit              Lines         Share    Branches      Share
@@ -843,7 +842,7 @@ frame) and by removing logic that no input reaches (the zero fill of the
 parser's upper header bytes for a one-cell frame, the write condition of the
 register blocks whose clock gate opens only on that write, and the
 saturation of the ICRC cell index, since frames are cut at 255 cells).
-``build/coverage/holes.txt`` still lists 225 lines with a point that one
+``build/coverage/holes.txt`` still lists 226 lines with a point that one
 instance or parameter set did not reach, which the merged figures count as
 reached.
 
