@@ -745,8 +745,9 @@ what detailed routing changes. A trial outside the repository loaded copies of
 both routed designs above (``5_2_route.odb``, before fill) in the flow's own
 set-up, extracted them with the platform's extraction rules (KP1 hold -2.20
 ps, KP4 hold -45.21 ps at the slow corner, within 0.1 ps of the final
-reports), and ran the router's post-route repair, ``repair_routed_timing``
-with the same extraction rules and its defaults otherwise, with two threads.
+reports), and ran the router's own post-route repair command
+(``tools/README.rst``, Layout) with the same extraction rules and its
+defaults otherwise, with two threads.
 It repairs on extracted parasitics, routes the changes again and keeps a
 round only if it helps.
 
