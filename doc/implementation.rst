@@ -677,7 +677,7 @@ global routing B kept 38.69 ps of setup slack at the slow corner on an output
 (``pfc_tdata[211]``, timed against ``clk`` with no latency) and 17.63 ps of
 hold slack. The hold repair after global routing inserted 27,711 buffers, of
 which about 20,000 came after its worst hold slack was already above zero:
-with a hold margin of 0 it pads ends that meet hold narrowly.
+at a hold margin of 0 it still adds delay where hold is met by only a little.
 
 The outputs were then moved onto the same register pin as the inputs, since
 against ``clk`` with no latency they lose the tree's whole insertion delay in
