@@ -9,8 +9,8 @@ rtl/lib/kp_ram_1r1w.v
 rtl/lib/kp_entry_store.v
 rtl/lib/kp_fifo.v
 rtl/lib/kp_skid.v
-rtl/lib/kp_secded_enc.v
 rtl/lib/kp_secded_syndrome.v
+rtl/lib/kp_secded_enc.v
 rtl/lib/kp_secded_correct.v
 rtl/lib/kp_secded_dec.v
 rtl/kp_ingress/kp_ingress_port.v
