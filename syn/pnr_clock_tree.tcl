@@ -12,10 +12,10 @@ set ::sta_recovery_removal_checks_enabled 1
 # launch and capture edges carry its propagated latency at each corner.
 #
 # The virtual clock clk_io carried one fixed source latency for both corners
-# instead. The tree's latency at the fast corner is about half that at the
-# slow one, so no one figure fitted both: the inputs took hold delay lines of
-# over 600 ps at the slow corner, and the KP4 layout then failed setup on
-# them (doc/implementation.rst, Layout).
+# instead. The tree's latency at the fast corner is about 60 % of that at
+# the slow one, so no one figure fitted both: the inputs took hold delay
+# lines of over 600 ps at the slow corner, and the KP4 layout then failed
+# setup on them (doc/implementation.rst, Layout).
 #
 # The values are the port budget of kp_top.sdc. The skew between a
 # neighbour's register and this one is taken as zero.
