@@ -82,7 +82,9 @@ KP4    276,721  85,401     616,169      142       835        21        0
 Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL that
 the layouts, the equivalence checks and the clock-gate tables of this release
 were taken from. Moving the read check of ``kp_buf`` onto the library's SECDED
-modules left the KP4 netlist the same to the byte and changed the KP1 one. The ``fakeram7_2048x39`` and ``fakeregfile_64x64`` macros
+modules left the KP4 netlist the same to the byte and changed the KP1 one.
+Forming the encoder's check bits with the syndrome module afterwards left
+both netlists the same to the byte. The ``fakeram7_2048x39`` and ``fakeregfile_64x64`` macros
 take most of the area. The admission pipeline was not synthesized alone on
 this RTL. Both builds meet the clock by both figures, but KP4 keeps less than
 the 150 ps that the layout needs as margin, by both figures, on the paths
@@ -210,7 +212,9 @@ Read check             The SECDED syndrome of each lane is formed from the selec
                        stage 3 corrects the data and forms the error flags from eight
                        registered bits per lane. The read latency is unchanged. The
                        two halves are the library's ``kp_secded_syndrome`` and
-                       ``kp_secded_correct``, which ``kp_secded_dec`` also joins.
+                       ``kp_secded_correct``, which ``kp_secded_dec`` also joins,
+                       and the encoder forms its check bits with the same
+                       syndrome module over clear check bits.
 Held and rollback      The held count is a carry-select sum: the late write, rollback
 counts (``kp_link``,   free, result pick and decrement meet only the low 8 bits, whose
 ``kp_link_roll``)      sum moves the high bits by at most one either way, and the high
@@ -373,9 +377,9 @@ build is taken whole in one run.
 ==========  ==========  =========  ==============================
 Netlist     Result      Wall time  Target
 ==========  ==========  =========  ==============================
-KP1         equivalent  276 s      ``make equiv-kp1``
+KP1         equivalent  479 s      ``make equiv-kp1``
 KP4         equivalent  483 s      ``make equiv-kp4``
-KP1 routed  equivalent  254 s      ``make equiv-routed-kp1``
+KP1 routed  equivalent  386 s      ``make equiv-routed-kp1``
 KP4 routed  equivalent  512 s      ``make equiv-routed-kp4``
 ==========  ==========  =========  ==============================
 
@@ -423,7 +427,8 @@ KP4    passed: 57 packets as the model, the ICRC   602 s       ``make gls-kp4``
        each port, 33,522 ns simulated
 =====  ==========================================  ==========  ==================
 
-Both netlists were synthesized from the RTL as it is on main, and the wall
+Both netlists were synthesized from the RTL before the encoder took the
+syndrome module, which gives the same netlists to the byte as main, and the wall
 times are those of an 8-core machine that the layouts and the equivalence
 runs kept loaded. The
 routed netlists were not simulated. The same test also runs on the RTL
@@ -498,7 +503,8 @@ KP4 RTL, random        passed in 14 s                              ``make xstart
 two-state start
 =====================  ==========================================  ===========================
 
-Every run took the RTL as it is on main.
+The RTL runs took the RTL as it is on main, and the netlist runs the
+netlists above, which are those of main to the byte.
 
 Before the fixes both netlists and both RTL builds from X left ``host_tlast``
 unknown until the first packet left, because the last bit of the host output
