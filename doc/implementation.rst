@@ -378,17 +378,17 @@ build is taken whole in one run.
 Netlist     Result      Wall time  Target
 ==========  ==========  =========  ==============================
 KP1         equivalent  479 s      ``make equiv-kp1``
-KP4         equivalent  483 s      ``make equiv-kp4``
+KP4         equivalent  1,159 s    ``make equiv-kp4``
 KP1 routed  equivalent  386 s      ``make equiv-routed-kp1``
-KP4 routed  equivalent  512 s      ``make equiv-routed-kp4``
+KP4 routed  equivalent  1,236 s    ``make equiv-routed-kp4``
 ==========  ==========  =========  ==============================
 
 Every run ended with exit 0. The routed rows take the final netlist of the
 layout (``6_final.v``), with its clock tree, hold buffers and resized cells,
 against the same reference and stages, and the layout started from the very
 netlist of the row above it. Every row took the RTL as it is on main. The macros compared at their pins number 226 in KP1 and 300 in KP4.
-The wall times were measured on an 8-core machine that the layouts and the
-gate-level runs kept loaded. The routed netlists are those of the layouts
+The wall times were measured on an 8-core machine that the other
+equivalence runs, the unit tests and, for the KP4 rows, a CI run kept loaded. The routed netlists are those of the layouts
 that miss hold (Layout, Results), which does not bear on their logic. With the control rule on, three KP1 runs of an earlier
 release had ended with no answer after 17 to 31 minutes.
 
