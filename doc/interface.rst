@@ -54,6 +54,7 @@ Output                 Value after reset
 ``mac_rx_tready``      0 until ``QP_INIT_DONE``, then 1
 ``pfc_req``            0
 ``pfc_tvalid``         0
+``tx_pause``           0
 ``host_tvalid``        0
 ``cr_tready``          1 from the third cycle after reset
 ``cnp_tvalid``         0
@@ -121,6 +122,20 @@ by that same frame. The frame is streamed from the cycle after the grant. In
 KP1 it is one beat with 60 bytes kept. In KP4 it is four beats, the last with
 12 bytes kept. ``pfc_req`` falls in the cycle after the grant and can rise
 again in the cycle after ``pfc_tlast`` is accepted. The MAC appends the FCS.
+
+Transmit pause
+--------------
+
+=================  =====  =====================  ==========================================
+Signal             Dir    Width                  Description
+=================  =====  =====================  ==========================================
+tx_pause           out    NUM_PORTS x 8          priority paused by the link partner
+=================  =====  =====================  ==========================================
+
+Port p uses bits ``[p*8 +: 8]``, bit i for priority i. The output is a
+registered level for the NIC transmit scheduler, which must not start a frame
+of a priority whose bit is high. It is set from the PFC frames that the port
+receives, as given under PFC reception.
 
 Host packets
 ------------
@@ -277,16 +292,18 @@ comes into sync, provided the port was enabled in a cycle in which one of them
 was accepted.
 
 A port stays in sync when it is disabled and enabled, because it follows frame
-boundaries while disabled. A frame whose first beat is accepted while the port
-is disabled is discarded up to its last beat. It is counted in
+boundaries while disabled. A data frame whose first beat is accepted while the
+port is disabled is discarded up to its last beat. It is counted in
 ``DISCARD_SYNC`` when the port is enabled in a cycle in which a later beat of
 the frame is accepted, and otherwise it is not counted.
 
 Frame checks at the MAC
 -----------------------
 
-Every frame whose first beat is accepted while its port is enabled and in sync
-is counted in ``RX_FRAMES``. The following frames are dropped and counted per
+MAC control frames follow their own rules, given under PFC reception, and
+the rest of this section is about the other frames, the data frames. Every data
+frame whose first beat is accepted while its port is enabled and in sync is
+counted in ``RX_FRAMES``. The following frames are dropped and counted per
 port.
 
 ===============  ===========================================================  ==================
@@ -776,6 +793,117 @@ stalled. For each lossless priority the allowance is
 priorities, and ``SHARED_POOL`` plus all floors and headroom must not exceed
 16,384 - 256 cells. With these settings no lossless frame is dropped.
 
+PFC reception
+=============
+
+Each port takes the partner's PFC frames off its MAC receive stream and turns
+them into the pause level ``tx_pause`` for the NIC's own transmit side. These
+frames never become cells, and never reach the parser, the buffer or the host.
+
+Control frames
+--------------
+
+A frame is a MAC control frame when its port is in sync, its first beat holds at
+least 14 bytes and its bytes 12 and 13 are 0x88 and 0x08. This is decided on
+the first beat, whatever ``CTRL.PORT_EN`` says. A frame with a VLAN tag has its
+TPID there, so a tagged frame with EtherType 0x8808 after its tags is a data
+frame, which goes to the default priority as a frame that is not IP. A control
+frame produces no cell, is never cut at ``MAX_FRAME`` and is not counted in
+``RX_FRAMES``. At its last beat it is counted once, in the first row that
+matches.
+
+===========  ================================================================  ====================
+Case         Rule                                                              Counter
+===========  ================================================================  ====================
+runt         fewer than 64 bytes including FCS                                 ``DROP_RUNT``
+FCS error    ``tuser`` high on the last beat                                   ``DROP_FCS``
+acted on     exactly 64 bytes including FCS, destination 01-80-C2-00-00-01     ``PFC_RX_FRAMES``
+             or the port's MAC address, opcode 0x0101
+consumed     any other control frame, 802.3x PAUSE (opcode 0x0001) included    ``CTRL_DISCARD``
+===========  ================================================================  ====================
+
+The port's MAC address is the one that PFC frames are sent from, with
+``MAC_HI`` bits 15:8 as destination byte 0 and ``MAC_LO`` bits 7:0 as byte 5.
+A frame that starts while the port is out of sync is discarded as given under
+Frame boundaries, whatever its EtherType. These rules hold on a disabled port
+too, because a port follows frame boundaries while disabled, so pause reception
+goes on while software has the receive path off. A control frame takes a beat
+a cycle like any frame, and back-to-back 64-byte control frames at the full
+beat rate are all acted on.
+
+An acted-on frame carries a class-enable vector in bytes 16 and 17 and eight
+pause times in bytes 18 to 33, priority 0 first, all big-endian. Bit i of the
+vector (bits 15 to 8 are ignored) selects priority i. The frame counts once in
+``PFC_RX_XOFF[i]`` for each priority i whose bit is set with a time above zero.
+
+Pause timers
+------------
+
+Each port has a timer for each priority, counted in pause quanta of 512 bit
+times. An acted-on frame loads the timer of every priority whose enable bit is
+set with that priority's time, and leaves the other timers running. A time of 0
+stops the timer. A priority is paused, and its bit of ``tx_pause`` is high,
+while its timer runs and its bit of ``PFC_RX_EN`` is set. The timers run and
+load whatever ``PFC_RX_EN`` holds, so setting a bit while the timer runs pauses
+the priority for the rest of its time, and clearing a bit releases it at once.
+
+The quantum is measured at the port's bit time, given by ``PFC_RX_RATE`` as R,
+the bit times in one clock cycle in units of 1/256 bit. One quantum is
+``Q = 131072 / R`` cycles, which need not be a whole number. The reset values
+of R are 76,800 in KP1 (300 bits a cycle, 100 Gb/s at 3.0 ns) and 19,200 in
+KP4 (75 bits, 25 Gb/s). A write of 0 is stored as 1.
+
+Let A be the cycle in which the last beat of an acted-on frame is accepted,
+with time T for priority i, and let the priority's bit of ``PFC_RX_EN`` be set
+throughout.
+
+* For T above zero, ``tx_pause`` bit i is high in every cycle from A + 8 to
+  A + T x Q, and low in cycle A + (T + 1) x Q + 8 and later, unless a later
+  frame loads the timer again.
+* For T of zero, bit i is low in cycle A + 8 and later.
+* A later frame that loads the timer replaces these bounds with its own from its
+  own cycle A.
+
+So a pause lasts no less than the time asked and at most one quantum and 8
+cycles more, and a time of 0xFFFF works like any other. A write to
+``PFC_RX_EN`` takes effect on ``tx_pause`` within 8 cycles of
+``s_axil_bvalid`` of the write rising.
+
+Stuck pause watch
+-----------------
+
+Each priority has a watch that counts microsecond ticks (``TIME_US``) while its
+bit of ``tx_pause`` stays high without a break, and restarts when the bit falls.
+With ``PFC_RX_LIMIT`` of the port above zero, a priority that stays paused for
+more than ``PFC_RX_LIMIT`` ticks sets its bit of ``PFC_RX_STUCK`` and raises
+the ``PFC_RX_STUCK`` interrupt cause, once for each unbroken pause. Counted from
+the cycle in which the bit of ``tx_pause`` rises, the status bit is set no
+earlier than ``PFC_RX_LIMIT x TICK_DIV`` cycles and no later than
+``(PFC_RX_LIMIT + 2) x TICK_DIV + 8`` cycles. Clearing the status bit while
+the pause goes on leaves it clear until the priority is released and is stuck
+again. Software can then clear the priority's bit of ``PFC_RX_EN``.
+
+Reset, disable and stop
+-----------------------
+
+A reset of the block clears every timer and drives ``tx_pause`` low, in reset
+and in the first cycle after it, so the pause state that the partner asked for
+is lost. The NIC transmit scheduler must therefore be reset with the block, or
+hold its PFC-enabled priorities for one maximum pause time (65,535 quanta)
+after the block's reset. Frames accepted after the reset are acted on as
+usual.
+
+The Q-Channel denies a stop while any pause timer of any port runs, whatever
+``PFC_RX_EN`` holds, because a stopped clock would hold ``tx_pause`` high past
+the time asked, and ``qactive`` is high while a timer runs. A stop is accepted
+with no timer running even when pause reception is enabled. A PFC frame that
+then arrives waits in the MAC, and ``qactive`` rises from its ``tvalid``. Once
+the clock controller raises ``qreqn``, the frame's ``tx_pause`` bits are high
+within 16 cycles of the first rising edge of ``clk`` at which ``qreqn`` is
+high, on both builds. That bound is the synchronizer, the return to run, the
+frame's beats and the 8 cycles above, and it is added to the clock
+controller's own wake time in the partner's delay budget.
+
 Registers
 =========
 
@@ -811,8 +939,8 @@ Offset   Name            Type  Reset     Fields
 0x004    CTRL            RW    0x100     [3:0] PORT_EN, [8] SLEEP_EN
 0x008    STATUS          RO    --        [0] QP_INIT_DONE, [1] Q_STOPPED, [15:8] BANK_AWAKE,
                                          [23:16] BANK_LIVE
-0x00C    INT_STATUS      W1C   0         [5:0] interrupt causes
-0x010    INT_ENABLE      RW    0         [5:0] cause enables
+0x00C    INT_STATUS      W1C   0         [6:0] interrupt causes
+0x010    INT_ENABLE      RW    0         [6:0] cause enables
 0x014    TICK_DIV        RW    333       [15:0] cycles per microsecond
 0x018    COMMIT          WO    --        [0] copy shadowed registers to the active set
 0x01C    SHARED_POOL     RW    0         [14:0] shared pool cells, shadowed
@@ -854,6 +982,11 @@ Offset   Name            Type  Reset       Fields
 0x018    REFRESH         RW    50000       [19:0] refresh period in cycles
 0x01C    HEADROOM        RW    0           [14:0] headroom cells, shadowed
 0x020    DSCP_MAP[k]     RW    see text    DSCP 8k+i at [3i+2:3i], k at 0x020 + 4k
+0x040    PFC_RX_EN       RW    0           [7:0] pause reception enable per priority
+0x044    PFC_RX_RATE     RW    see text    [16:0] bit times per cycle, 8 fraction bits
+0x048    PFC_RX_LIMIT    RW    0           [15:0] stuck pause limit in microseconds, 0 = off
+0x04C    PFC_RX_PAUSE    RO    0           [7:0] the port's bits of ``tx_pause``
+0x050    PFC_RX_STUCK    W1C   0           [7:0] stuck pause status per priority
 =======  ==============  ====  ==========  ===================================================
 
 ``DSCP_MAP`` resets so that every DSCP maps to its class selector (DSCP >> 3).
@@ -897,7 +1030,7 @@ Port p's counters are at ``0x2000 + 0x100 * p + 8 * i`` (low word) and
 ====  ======================  ===========================================================
 i     Name                    Counts
 ====  ======================  ===========================================================
-0     RX_FRAMES               frames started while the port was enabled
+0     RX_FRAMES               data frames started while the port was enabled
 1     DROP_RUNT               runts
 2     DROP_FCS                frames with an FCS error
 3     DROP_OVERSIZE           frames cut at MAX_FRAME
@@ -915,6 +1048,10 @@ i     Name                    Counts
 15    PFC_XON_FRAMES          PFC frames without XOFF
 16    DROP_OVERFLOW           frames dropped because the port's cell queue was full
 17    DROP_OVERRUN            frames dropped because the admission queue was full
+18    PFC_RX_FRAMES           PFC frames received and acted on
+19    CTRL_DISCARD            control frames consumed without action
+20+i  PFC_RX_XOFF[i]          acted-on PFC frames with priority i enabled and a time above
+                              zero, i from 0 to 7
 ====  ======================  ===========================================================
 
 Global counters are at ``0x2400 + 8 * i``.
@@ -949,6 +1086,7 @@ Bit   Cause                 Raised by
 3     NO_FREE_CELL          a cell dropped with no free cell
 4     STORM                 a queue entering drop mode
 5     PARITY_FATAL          a parity error in a pointer memory, reset required
+6     PFC_RX_STUCK          a received pause held past ``PFC_RX_LIMIT``
 ====  ====================  =======================================================
 
 ``irq`` is high while any cause is set in ``INT_STATUS`` with its bit set in
@@ -959,7 +1097,10 @@ Power management
 
 The per-port receive state of KP4 is clocked only while its MAC offers data or
 a frame of that port is in progress. PFC state is clocked while any priority of
-its port is in XOFF or drop mode, a timer runs or a request is pending. Other
+its port is in XOFF or drop mode, a timer runs or a request is pending. The
+pause timers of a port are clocked while one of them runs, a frame is acted on
+or a watch runs, and the control frame decoder while its MAC offers data or a
+frame is in progress, whatever ``CTRL.PORT_EN`` says. Other
 register groups are clock gated by their valid or write strobe.
 
 The Q-Channel stops the block for the clock controller.
@@ -973,16 +1114,16 @@ pulse of ``qreqn`` that no rising edge samples is not seen.
 
 * In run (``qreqn`` and ``qacceptn`` high), ``qreqn`` falling requests a stop.
 * The block accepts by driving ``qacceptn`` low when no frame is in flight at
-  any port, the buffer is empty, no PFC, CNP or credit operation is pending and
-  no register access is open. Otherwise it drives ``qdeny`` high.
+  any port, the buffer is empty, no PFC, CNP or credit operation is pending, no
+  pause timer runs and no register access is open. Otherwise it drives ``qdeny`` high.
 * A denied request ends when ``qreqn`` rises, and ``qdeny`` then falls.
 * While stopped, ``mac_rx_tready``, ``cr_tready`` and the register port's
   ready outputs are low, and the clock may be stopped.
 * ``qreqn`` rising ends the stop, and ``qacceptn`` rises.
 
 ``qactive`` is high while any ``mac_rx_tvalid``, ``cr_tvalid``,
-``s_axil_awvalid``, ``s_axil_wvalid`` or ``s_axil_arvalid`` is high, or the
-block is busy. It is driven without a clock, so a register access or a credit
+``s_axil_awvalid``, ``s_axil_wvalid`` or ``s_axil_arvalid`` is high, a pause
+timer runs, or the block is busy. It is driven without a clock, so a register access or a credit
 return wakes a stopped block.
 
 Where requests meet
@@ -1017,6 +1158,16 @@ a credit return and a header event of one QP   header event first, except in a r
 a header event and a full header queue         event dropped before its lookup, counted,
                                                frame rolled back
 a CNP request and a full FIFO                  request dropped, counted, entry unchanged
+a PFC frame acted on in the cycle a timer of   the load wins: the timer takes the new
+the same priority expires                      time, and ``tx_pause`` does not fall
+                                               between the two
+a ``PFC_RX_EN`` write and a PFC frame acted    both take effect: the timer loads, and
+on in one cycle                                ``tx_pause`` follows the new enable
+PFC frames acted on at all four KP4 ports in   each port loads its own timers in that
+one cycle                                      cycle, and every counter counts each
+                                               frame
+a stuck pause and a write of one to its        the bit stays set
+``PFC_RX_STUCK`` bit in one cycle
 =============================================  =============================================
 
 Errors
@@ -1036,6 +1187,8 @@ no free cell at the write stage                        drop the frame, count, in
 credit return for an unknown QP or stale generation    ignore, count
 credit return below zero                               clamp, count, interrupt
 CNP FIFO full                                          drop the request, count
+MAC control frame that is not an acted-on PFC frame    consume, count per port
+received pause held past its limit                     status bit, interrupt
 data bank single-bit error                             correct, count
 data bank double-bit error                             deliver with the flag, count, interrupt
 pointer memory parity error                            fatal interrupt, reset required

@@ -38,6 +38,13 @@ localparam KP_QP_ENTRY_W = 64;
 localparam KP_TIME_W = 16;
 localparam KP_CNP_TIME_W = 13;
 
+// pfc reception
+localparam KP_PAUSE_TIME_W = 16;
+localparam KP_PFC_RX_RATE_W = 17;
+localparam KP_PFC_RX_LIMIT_W = 16;
+// one pause quantum, 512 bit times with 8 fraction bits
+localparam KP_PFC_RX_QUANTUM = 131072;
+
 // admission
 localparam KP_PREADMIT_MARGIN = 256;
 localparam KP_ALPHA_W = 4;

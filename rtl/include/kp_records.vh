@@ -97,6 +97,11 @@ localparam KP_UN_GEN_LSB = 24;
 localparam KP_UN_CELLS_LSB = 28;
 localparam KP_UN_W = 36;
 
+// pause event, ingress control frame decoder to pfc reception
+localparam KP_PE_ENABLE_LSB = 0;
+localparam KP_PE_TIME_LSB = 8;
+localparam KP_PE_W = 136;
+
 // cnp request stream
 localparam KP_CNP_QPN_LSB = 0;
 localparam KP_CNP_PORT_LSB = 24;

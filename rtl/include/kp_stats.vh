@@ -17,6 +17,9 @@ localparam KP_PS_PFC_XOFF_FRAMES = 14;
 localparam KP_PS_PFC_XON_FRAMES = 15;
 localparam KP_PS_DROP_OVERFLOW = 16;
 localparam KP_PS_DROP_OVERRUN = 17;
+localparam KP_PS_PFC_RX_FRAMES = 18;
+localparam KP_PS_CTRL_DISCARD = 19;
+localparam KP_PS_PFC_RX_XOFF = 20;
 localparam KP_PS_COUNT = 18;
 
 // unit event widths per port, the ingress overflow last in its group
@@ -50,4 +53,5 @@ localparam KP_INT_ECC_UNCORRECTABLE = 2;
 localparam KP_INT_NO_FREE_CELL = 3;
 localparam KP_INT_STORM = 4;
 localparam KP_INT_PARITY_FATAL = 5;
+localparam KP_INT_PFC_RX_STUCK = 6;
 localparam KP_INT_COUNT = 6;
