@@ -47,6 +47,11 @@
 #define KP_REG_P_REFRESH 0x0018u
 #define KP_REG_P_HEADROOM 0x001Cu
 #define KP_REG_P_DSCP_MAP(k) (0x0020u + 4u * (k))
+#define KP_REG_P_PFC_RX_EN 0x0040u
+#define KP_REG_P_PFC_RX_RATE 0x0044u
+#define KP_REG_P_PFC_RX_LIMIT 0x0048u
+#define KP_REG_P_PFC_RX_PAUSE 0x004Cu
+#define KP_REG_P_PFC_RX_STUCK 0x0050u
 
 /* queue registers, all shadowed */
 #define KP_REG_P_PRIO_BASE 0x0100u
@@ -102,7 +107,8 @@
 #define KP_INT_NO_FREE_CELL 0x00000008u
 #define KP_INT_STORM 0x00000010u
 #define KP_INT_PARITY_FATAL 0x00000020u
-#define KP_INT_MASK 0x0000003Fu
+#define KP_INT_PFC_RX_STUCK 0x00000040u
+#define KP_INT_MASK 0x0000007Fu
 
 /* single-field registers */
 #define KP_TICK_DIV_MASK 0x0000FFFFu
@@ -155,6 +161,13 @@
 #define KP_P_MAP_FIELD_SHIFT(i) (3u * (i))
 #define KP_P_MAP_FIELD_MASK(i) (0x7u << (3u * (i)))
 
+/* pause reception, bit i of a mask for priority i */
+#define KP_P_PFC_RX_PRIO(i) (1u << (i))
+#define KP_P_PFC_RX_PRIO_MASK 0x000000FFu
+#define KP_P_PFC_RX_RATE_MASK 0x0001FFFFu
+#define KP_P_PFC_RX_RATE_FRAC_BITS 8
+#define KP_P_PFC_RX_LIMIT_MASK 0x0000FFFFu
+
 /* queue fields */
 #define KP_PP_ALPHA_MASK 0x0000000Fu
 
@@ -170,6 +183,8 @@
 #define KP_RST_PCP_MAP 0x00FAC688u
 #define KP_RST_PAUSE_QUANTA 0x0000FFFFu
 #define KP_RST_REFRESH 50000u
+#define KP_RST_PFC_RX_RATE_KP1 76800u
+#define KP_RST_PFC_RX_RATE_KP4 19200u
 #define KP_RST_DSCP_MAP(k) (0x00249249u * (k))
 #define KP_RST_PP_XOFF 0x7FFFu
 #define KP_RST_PP_ECN_MIN 0x7FFFu
@@ -194,7 +209,10 @@
 #define KP_PS_PFC_XON_FRAMES 15
 #define KP_PS_DROP_OVERFLOW 16
 #define KP_PS_DROP_OVERRUN 17
-#define KP_PS_COUNT 18
+#define KP_PS_PFC_RX_FRAMES 18
+#define KP_PS_CTRL_DISCARD 19
+#define KP_PS_PFC_RX_XOFF(prio) (20 + (prio))
+#define KP_PS_COUNT 28
 
 /* global counter index */
 #define KP_GS_HOST_PKTS 0

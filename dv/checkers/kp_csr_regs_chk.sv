@@ -1,24 +1,30 @@
 module kp_csr_regs_chk #(
+    parameter int NUM_PORTS = 1,
     parameter int NQ = 8
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             commit,
-    input logic             commit_q,
-    input logic             wr_valid,
-    input logic [NQ*15-1:0] cs_floor,
-    input logic [NQ*15-1:0] cs_floor_next,
-    input logic [     14:0] shared_pool_q,
-    input logic        cs_qp_req_valid,
-    input logic        cs_qp_req_write,
-    input logic [11:0] cs_qp_req_idx,
-    input logic [63:0] cs_qp_req_data,
-    input logic        qc_reg_ready,
-    input logic        qp_busy,
-    input logic [14:0] shared_pool_sh_q,
-    input logic [14:0] cs_shared_pool,
-    input logic [14:0] qp_ecn_min_sh_q,
-    input logic [14:0] cs_qp_ecn_min
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    commit,
+    input logic                    commit_q,
+    input logic                    wr_valid,
+    input logic [       NQ*15-1:0] cs_floor,
+    input logic [       NQ*15-1:0] cs_floor_next,
+    input logic [            14:0] shared_pool_q,
+    input logic                    cs_qp_req_valid,
+    input logic                    cs_qp_req_write,
+    input logic [            11:0] cs_qp_req_idx,
+    input logic [            63:0] cs_qp_req_data,
+    input logic                    qc_reg_ready,
+    input logic                    qp_busy,
+    input logic [            14:0] shared_pool_sh_q,
+    input logic [            14:0] cs_shared_pool,
+    input logic [            14:0] qp_ecn_min_sh_q,
+    input logic [            14:0] cs_qp_ecn_min,
+    input logic [          NQ-1:0] pr_stuck,
+    input logic [          NQ-1:0] stuck_status,
+    input logic [          NQ-1:0] cs_pfc_rx_en,
+    input logic [NUM_PORTS*17-1:0] cs_pfc_rx_rate,
+    input logic [NUM_PORTS*16-1:0] cs_pfc_rx_limit
 );
 
   // the qp request is a valid held until ready, with its fields stable
@@ -49,7 +55,9 @@ module kp_csr_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) commit |=> !wr_valid);
 
   a_commit_delay :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) commit_q == $past(commit));
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) commit_q == $past(
+      commit
+  ));
 
   // the set read in stage 1 takes the shadow in one cycle, and moves at no other time
   a_commit_copies :
@@ -72,14 +80,56 @@ module kp_csr_regs_chk #(
   // and the decision stage's pool is the stage 1 pool of the cycle before,
   // so one header event reads one set in both stages
   a_floor_next :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 1'b1 |=> cs_floor == $past(cs_floor_next));
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 1'b1 |=> cs_floor == $past(
+      cs_floor_next
+  ));
 
   a_pool_stage :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 1'b1 |=> cs_shared_pool == $past(shared_pool_q));
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 1'b1 |=> cs_shared_pool == $past(
+      shared_pool_q
+  ));
+
+  // pause reception settings move only on a register write
+  a_pfc_rx_still :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) !wr_valid |=> $stable(
+      cs_pfc_rx_en
+  ) && $stable(
+      cs_pfc_rx_rate
+  ) && $stable(
+      cs_pfc_rx_limit
+  ));
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    a_pfc_rx_rate_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) cs_pfc_rx_rate[port*17+:17] != 17'd0);
+  end
+
+  // a stuck pulse always lands, and a status bit moves only on its pulse or a write
+  for (genvar bit_index = 0; bit_index < NQ; bit_index++) begin : g_stuck
+    a_stuck_set :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) pr_stuck[bit_index] |=> stuck_status[bit_index]);
+
+    a_stuck_rise :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) $rose(
+        stuck_status[bit_index]
+    ) |-> $past(
+        pr_stuck[bit_index]
+    ));
+
+    a_stuck_fall :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) $fell(
+        stuck_status[bit_index]
+    ) |-> $past(
+        wr_valid
+    ) && !$past(
+        pr_stuck[bit_index]
+    ));
+  end
 
 endmodule
 
 bind kp_csr_regs kp_csr_regs_chk #(
+    .NUM_PORTS(NUM_PORTS),
     .NQ(NQ)
 ) u_chk (
     .clk(clk),
@@ -99,5 +149,10 @@ bind kp_csr_regs kp_csr_regs_chk #(
     .shared_pool_sh_q(shared_pool_sh_q),
     .cs_shared_pool(cs_shared_pool),
     .qp_ecn_min_sh_q(qp_ecn_min_sh_q),
-    .cs_qp_ecn_min(cs_qp_ecn_min)
+    .cs_qp_ecn_min(cs_qp_ecn_min),
+    .pr_stuck(pr_stuck),
+    .stuck_status(stuck_status),
+    .cs_pfc_rx_en(cs_pfc_rx_en),
+    .cs_pfc_rx_rate(cs_pfc_rx_rate),
+    .cs_pfc_rx_limit(cs_pfc_rx_limit)
 );

@@ -20,7 +20,7 @@ localparam KP_PS_DROP_OVERRUN = 17;
 localparam KP_PS_PFC_RX_FRAMES = 18;
 localparam KP_PS_CTRL_DISCARD = 19;
 localparam KP_PS_PFC_RX_XOFF = 20;
-localparam KP_PS_COUNT = 18;
+localparam KP_PS_COUNT = 28;
 
 // unit event widths per port, the ingress overflow last in its group
 localparam KP_IG_EV_W = 6;
@@ -54,4 +54,4 @@ localparam KP_INT_NO_FREE_CELL = 3;
 localparam KP_INT_STORM = 4;
 localparam KP_INT_PARITY_FATAL = 5;
 localparam KP_INT_PFC_RX_STUCK = 6;
-localparam KP_INT_COUNT = 6;
+localparam KP_INT_COUNT = 7;

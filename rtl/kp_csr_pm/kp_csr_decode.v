@@ -27,6 +27,7 @@ module kp_csr_decode (
   localparam NQ = NUM_PORTS * KP_PRIOS;
   localparam [3:0] GLOBAL_UNUSED = KP_REG_QP_ECN_SLOPE[5:2] + 4'd1;
   localparam [4:0] GLOBAL_LAST = KP_REG_CHARGED[6:2];
+  localparam [4:0] PORT_LAST = KP_REG_P_PFC_RX_STUCK[6:2];
   localparam [2:0] QUEUE_UNUSED = 3'd7;
   localparam [3:0] GSTAT_USED = KP_GS_DROP_OVERRUN + 1;
   localparam [2:0] PORT_COUNT = NUM_PORTS[2:0];
@@ -54,7 +55,7 @@ module kp_csr_decode (
   // regions
   wire in_global = addr[15:7] == 9'd0;
   wire in_port_block = (addr[15:12] == KP_REG_PORT_BASE[15:12]) && ({1'b0, addr[11:10]} < PORT_COUNT);
-  wire in_port_regs = in_port_block && (addr[9:6] == 4'd0);
+  wire in_port_regs = in_port_block && (addr[9:7] == 3'd0) && (addr[6:2] <= PORT_LAST);
   wire in_queue_regs = in_port_block && (addr[9:8] == 2'b01);
   wire in_pstat = (addr[15:10] == KP_REG_PSTAT_BASE[15:10]) && ({1'b0, addr[9:8]} < PORT_COUNT) &&
       (addr[7:3] < KP_PS_COUNT);

@@ -44,6 +44,11 @@ module kp_csr_pm (
     bf_ev_ecc_uncorr,
     bf_wr_nofree,
     lk_int_parity,
+    ig_pause_valid,
+    ig_ctrl_ev,
+    pr_ev_xoff,
+    pr_stuck,
+    pr_pause,
     ig_busy,
     pa_busy,
     ic_busy,
@@ -52,6 +57,7 @@ module kp_csr_pm (
     lk_busy,
     sc_busy,
     pf_busy,
+    pr_busy,
     lk_used_cells,
     ad_charged,
     bf_bank_awake,
@@ -93,6 +99,9 @@ module kp_csr_pm (
     cs_sleep_en,
     cs_strict_mask,
     cs_drr_quantum,
+    cs_pfc_rx_en,
+    cs_pfc_rx_rate,
+    cs_pfc_rx_limit,
     cs_tick,
     cs_now_us,
     cs_rx_hold,
@@ -165,6 +174,11 @@ module kp_csr_pm (
   input wire bf_ev_ecc_uncorr;
   input wire bf_wr_nofree;
   input wire lk_int_parity;
+  input wire [NUM_PORTS-1:0] ig_pause_valid;
+  input wire [NUM_PORTS-1:0] ig_ctrl_ev;
+  input wire [NQ-1:0] pr_ev_xoff;
+  input wire [NQ-1:0] pr_stuck;
+  input wire [NQ-1:0] pr_pause;
   input wire [NUM_PORTS-1:0] ig_busy;
   input wire [NUM_PORTS-1:0] pa_busy;
   input wire [NUM_PORTS-1:0] ic_busy;
@@ -173,6 +187,7 @@ module kp_csr_pm (
   input wire lk_busy;
   input wire sc_busy;
   input wire [NUM_PORTS-1:0] pf_busy;
+  input wire [NUM_PORTS-1:0] pr_busy;
   input wire [KP_CNT_W-1:0] lk_used_cells;
   input wire [KP_CNT_W-1:0] ad_charged;
   input wire [KP_BANKS-1:0] bf_bank_awake;
@@ -214,6 +229,9 @@ module kp_csr_pm (
   output wire cs_sleep_en;
   output wire [KP_PRIOS-1:0] cs_strict_mask;
   output wire [KP_PRIOS*16-1:0] cs_drr_quantum;
+  output wire [NQ-1:0] cs_pfc_rx_en;
+  output wire [NUM_PORTS*KP_PFC_RX_RATE_W-1:0] cs_pfc_rx_rate;
+  output wire [NUM_PORTS*KP_PFC_RX_LIMIT_W-1:0] cs_pfc_rx_limit;
   output wire cs_tick;
   output wire [KP_TIME_W-1:0] cs_now_us;
   output wire cs_rx_hold;
@@ -420,7 +438,12 @@ module kp_csr_pm (
       .cs_sleep_idle(cs_sleep_idle),
       .cs_sleep_en(cs_sleep_en),
       .cs_strict_mask(cs_strict_mask),
-      .cs_drr_quantum(cs_drr_quantum)
+      .cs_drr_quantum(cs_drr_quantum),
+      .pr_pause(pr_pause),
+      .pr_stuck(pr_stuck),
+      .cs_pfc_rx_en(cs_pfc_rx_en),
+      .cs_pfc_rx_rate(cs_pfc_rx_rate),
+      .cs_pfc_rx_limit(cs_pfc_rx_limit)
   );
 
   // statistics
@@ -438,6 +461,9 @@ module kp_csr_pm (
       .pf_ev(pf_ev),
       .ad_gev(ad_gev),
       .ad_overrun_ev(ad_overrun_ev),
+      .ig_pause_valid(ig_pause_valid),
+      .ig_ctrl_ev(ig_ctrl_ev),
+      .pr_ev_xoff(pr_ev_xoff),
       .sc_ev_host_pkt(sc_ev_host_pkt),
       .bf_ev_ecc_corr(bf_ev_ecc_corr),
       .bf_ev_ecc_uncorr(bf_ev_ecc_uncorr),
@@ -529,6 +555,7 @@ module kp_csr_pm (
   assign int_cause[KP_INT_NO_FREE_CELL] = bf_wr_nofree;
   assign int_cause[KP_INT_STORM] = pf_ev_storm;
   assign int_cause[KP_INT_PARITY_FATAL] = lk_int_parity;
+  assign int_cause[KP_INT_PFC_RX_STUCK] = |pr_stuck;
 
   kp_csr_irq u_irq (
       .clk(clk),
@@ -565,6 +592,7 @@ module kp_csr_pm (
       .lk_busy(lk_busy),
       .sc_busy(sc_busy),
       .pf_busy(pf_busy),
+      .pr_busy(pr_busy),
       .csr_busy(csr_busy),
       .lk_used_cells(lk_used_cells),
       .qc_init_done(qc_init_done),

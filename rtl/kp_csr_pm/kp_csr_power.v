@@ -18,6 +18,7 @@ module kp_csr_power (
     lk_busy,
     sc_busy,
     pf_busy,
+    pr_busy,
     csr_busy,
     lk_used_cells,
     qc_init_done,
@@ -59,6 +60,7 @@ module kp_csr_power (
   input wire lk_busy;
   input wire sc_busy;
   input wire [NUM_PORTS-1:0] pf_busy;
+  input wire [NUM_PORTS-1:0] pr_busy;
   input wire csr_busy;
   input wire [KP_CNT_W-1:0] lk_used_cells;
   input wire qc_init_done;
@@ -95,7 +97,7 @@ module kp_csr_power (
 
   // activity, without a clock
   wire unit_busy = (|ig_busy) || (|pa_busy) || (|ic_busy) || ad_busy || bf_busy || lk_busy ||
-      sc_busy || (|pf_busy);
+      sc_busy || (|pf_busy) || (|pr_busy);
   wire inputs_active = (|mac_rx_tvalid) || cr_tvalid || s_axil_awvalid || s_axil_wvalid ||
       s_axil_arvalid;
 

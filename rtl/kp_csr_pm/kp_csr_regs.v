@@ -65,7 +65,12 @@ module kp_csr_regs (
     cs_sleep_idle,
     cs_sleep_en,
     cs_strict_mask,
-    cs_drr_quantum
+    cs_drr_quantum,
+    pr_pause,
+    pr_stuck,
+    cs_pfc_rx_en,
+    cs_pfc_rx_rate,
+    cs_pfc_rx_limit
 );
 
   parameter NUM_PORTS = 1;
@@ -83,6 +88,8 @@ module kp_csr_regs (
   localparam TICK_W = 16;
   localparam PCP_MAP_W = KP_PRIOS * KP_PRIO_W;
   localparam DSCP_REGS = 8;
+  localparam [KP_PFC_RX_RATE_W-1:0] PFC_RX_RATE_RST = (NUM_PORTS == 1) ?
+      KP_RST_PFC_RX_RATE_KP1[KP_PFC_RX_RATE_W-1:0] : KP_RST_PFC_RX_RATE_KP4[KP_PFC_RX_RATE_W-1:0];
   localparam [DATA_W-1:0] ID_VALUE = 32'h4B50_0000 | NUM_PORTS;
   localparam [1:0] QP_CMD_READ = 2'd1;
   localparam [1:0] QP_CMD_WRITE = 2'd2;
@@ -113,16 +120,22 @@ module kp_csr_regs (
   localparam [4:0] W_CHARGED = KP_REG_CHARGED[6:2];
 
   // port and queue word indices
-  localparam [3:0] P_CFG = KP_REG_P_CFG[5:2];
-  localparam [3:0] P_MAX_FRAME = KP_REG_P_MAX_FRAME[5:2];
+  localparam [4:0] P_CFG = KP_REG_P_CFG[6:2];
+  localparam [4:0] P_MAX_FRAME = KP_REG_P_MAX_FRAME[6:2];
   localparam [KP_LEN_W-1:0] MAX_FRAME_HI = 14'd16320;
   localparam [KP_LEN_W-1:0] MAX_FRAME_LO = 14'd64;
-  localparam [3:0] P_MAC_LO = KP_REG_P_MAC_LO[5:2];
-  localparam [3:0] P_MAC_HI = KP_REG_P_MAC_HI[5:2];
-  localparam [3:0] P_PCP_MAP = KP_REG_P_PCP_MAP[5:2];
-  localparam [3:0] P_PAUSE_QUANTA = KP_REG_P_PAUSE_QUANTA[5:2];
-  localparam [3:0] P_REFRESH = KP_REG_P_REFRESH[5:2];
-  localparam [3:0] P_HEADROOM = KP_REG_P_HEADROOM[5:2];
+  localparam [4:0] P_MAC_LO = KP_REG_P_MAC_LO[6:2];
+  localparam [4:0] P_MAC_HI = KP_REG_P_MAC_HI[6:2];
+  localparam [4:0] P_PCP_MAP = KP_REG_P_PCP_MAP[6:2];
+  localparam [4:0] P_PAUSE_QUANTA = KP_REG_P_PAUSE_QUANTA[6:2];
+  localparam [4:0] P_REFRESH = KP_REG_P_REFRESH[6:2];
+  localparam [4:0] P_HEADROOM = KP_REG_P_HEADROOM[6:2];
+  localparam [4:0] P_DSCP_MAP = KP_REG_P_DSCP_MAP[6:2];
+  localparam [4:0] P_PFC_RX_EN = KP_REG_P_PFC_RX_EN[6:2];
+  localparam [4:0] P_PFC_RX_RATE = KP_REG_P_PFC_RX_RATE[6:2];
+  localparam [4:0] P_PFC_RX_LIMIT = KP_REG_P_PFC_RX_LIMIT[6:2];
+  localparam [4:0] P_PFC_RX_PAUSE = KP_REG_P_PFC_RX_PAUSE[6:2];
+  localparam [4:0] P_PFC_RX_STUCK = KP_REG_P_PFC_RX_STUCK[6:2];
   localparam [2:0] Q_FLOOR = KP_REG_PP_FLOOR[4:2];
   localparam [2:0] Q_ALPHA = KP_REG_PP_ALPHA[4:2];
   localparam [2:0] Q_XOFF = KP_REG_PP_XOFF[4:2];
@@ -198,6 +211,11 @@ module kp_csr_regs (
   output wire cs_sleep_en;
   output wire [KP_PRIOS-1:0] cs_strict_mask;
   output wire [KP_PRIOS*16-1:0] cs_drr_quantum;
+  input wire [NUM_PORTS*KP_PRIOS-1:0] pr_pause;
+  input wire [NUM_PORTS*KP_PRIOS-1:0] pr_stuck;
+  output wire [NUM_PORTS*KP_PRIOS-1:0] cs_pfc_rx_en;
+  output wire [NUM_PORTS*KP_PFC_RX_RATE_W-1:0] cs_pfc_rx_rate;
+  output wire [NUM_PORTS*KP_PFC_RX_LIMIT_W-1:0] cs_pfc_rx_limit;
 
   // byte lanes of a write
   wire [DATA_W-1:0] wr_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
@@ -412,6 +430,7 @@ module kp_csr_regs (
 
   // per-port registers
   wire [NUM_PORTS*DATA_W-1:0] port_rdata;
+  wire [NQ-1:0] stuck_status;
   wire [NQ*DATA_W-1:0] queue_rdata;
 
   genvar p;
@@ -444,6 +463,15 @@ module kp_csr_regs (
       reg [KP_CNT_W-1:0] headroom_sh_q;
       reg [KP_CNT_W-1:0] headroom_q;
       reg [DSCP_REGS*PCP_MAP_W-1:0] dscp_map_q;
+      reg [KP_PRIOS-1:0] pfc_rx_en_q;
+      reg [KP_PFC_RX_RATE_W-1:0] pfc_rx_rate_q;
+      reg [KP_PFC_RX_LIMIT_W-1:0] pfc_rx_limit_q;
+
+      // a rate of zero would stop the pause timers, so it is stored as one
+      wire [KP_PFC_RX_RATE_W-1:0] pfc_rx_rate_raw = (pfc_rx_rate_q & wr_keep[KP_PFC_RX_RATE_W-1:0]) |
+          wr_set[KP_PFC_RX_RATE_W-1:0];
+      wire [KP_PFC_RX_RATE_W-1:0] pfc_rx_rate_min = (pfc_rx_rate_raw == {KP_PFC_RX_RATE_W{1'b0}}) ?
+          {{(KP_PFC_RX_RATE_W - 1) {1'b0}}, 1'b1} : pfc_rx_rate_raw;
 
       wire [DATA_W-1:0] cfg_value = {16'd0, lossless_q, 4'd0, default_prio_q, trust_dscp_q};
       integer d;
@@ -460,20 +488,22 @@ module kp_csr_regs (
           pause_quanta_q <= KP_RST_PAUSE_QUANTA[15:0];
           refresh_q <= KP_RST_REFRESH[REFRESH_W-1:0];
           headroom_sh_q <= {KP_CNT_W{1'b0}};
+          pfc_rx_en_q <= {KP_PRIOS{1'b0}};
+          pfc_rx_rate_q <= PFC_RX_RATE_RST;
+          pfc_rx_limit_q <= {KP_PFC_RX_LIMIT_W{1'b0}};
           for (d = 0; d < DSCP_REGS; d = d + 1) begin
             for (i = 0; i < KP_PRIOS; i = i + 1) begin
               dscp_map_q[d*PCP_MAP_W+i*KP_PRIO_W+:KP_PRIO_W] <= d[KP_PRIO_W-1:0];
             end
           end
         end else begin
-          case (wr_word[3:0])
+          case (wr_word)
             P_CFG: begin
               trust_dscp_q <= (trust_dscp_q & wr_keep[0]) | wr_set[0];
               default_prio_q <= (default_prio_q & wr_keep[3:1]) | wr_set[3:1];
               lossless_q <= (lossless_q & wr_keep[15:8]) | wr_set[15:8];
             end
-            P_MAX_FRAME:
-            max_frame_q <= max_frame_clamp;
+            P_MAX_FRAME: max_frame_q <= max_frame_clamp;
             P_MAC_LO: mac_addr_q[31:0] <= (mac_addr_q[31:0] & wr_keep) | wr_set;
             P_MAC_HI: mac_addr_q[47:32] <= (mac_addr_q[47:32] & wr_keep[16-1:0]) | wr_set[16-1:0];
             P_PCP_MAP: pcp_map_q <= (pcp_map_q & wr_keep[PCP_MAP_W-1:0]) | wr_set[PCP_MAP_W-1:0];
@@ -481,9 +511,15 @@ module kp_csr_regs (
             P_REFRESH: refresh_q <= (refresh_q & wr_keep[REFRESH_W-1:0]) | wr_set[REFRESH_W-1:0];
             P_HEADROOM:
             headroom_sh_q <= (headroom_sh_q & wr_keep[KP_CNT_W-1:0]) | wr_set[KP_CNT_W-1:0];
+            P_PFC_RX_EN:
+            pfc_rx_en_q <= (pfc_rx_en_q & wr_keep[KP_PRIOS-1:0]) | wr_set[KP_PRIOS-1:0];
+            P_PFC_RX_RATE: pfc_rx_rate_q <= pfc_rx_rate_min;
+            P_PFC_RX_LIMIT:
+            pfc_rx_limit_q <= (pfc_rx_limit_q & wr_keep[KP_PFC_RX_LIMIT_W-1:0]) |
+                wr_set[KP_PFC_RX_LIMIT_W-1:0];
             default: begin
               for (d = 0; d < DSCP_REGS; d = d + 1) begin
-                if (wr_word[3:0] == 4'd8 + d[3:0]) begin
+                if (wr_word == P_DSCP_MAP + d[4:0]) begin
                   dscp_map_q[d*PCP_MAP_W+:PCP_MAP_W] <= (dscp_map_q[d*PCP_MAP_W+:PCP_MAP_W] & wr_keep[PCP_MAP_W-1:0]) | wr_set[PCP_MAP_W-1:0];
                 end
               end
@@ -500,12 +536,36 @@ module kp_csr_regs (
         end
       end
 
+      // stuck pause status
+      wire stuck_clear_write = port_write && (wr_word == P_PFC_RX_STUCK);
+      wire [KP_PRIOS-1:0] stuck_set = pr_stuck[p*KP_PRIOS+:KP_PRIOS];
+      wire [KP_PRIOS-1:0] stuck_clear = stuck_clear_write ?
+          (wr_data[KP_PRIOS-1:0] & wr_mask[KP_PRIOS-1:0]) : {KP_PRIOS{1'b0}};
+      wire stuck_clk;
+      reg [KP_PRIOS-1:0] stuck_q;
+
+      kp_clock_gate u_stuck_gate (
+          .clk(clk),
+          .gate_en((|stuck_set) || stuck_clear_write),
+          .test_en(scan_en),
+          .gate_clk(stuck_clk)
+      );
+
+      // a stuck pause in the cycle of its clear stays set
+      always @(posedge stuck_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stuck_q <= {KP_PRIOS{1'b0}};
+        end else begin
+          stuck_q <= (stuck_q & ~stuck_clear) | stuck_set;
+        end
+      end
+
       // readback
       reg [DATA_W-1:0] rdata;
 
       always @(*) begin
         rdata = {DATA_W{1'b0}};
-        case (rd_word[3:0])
+        case (rd_word)
           P_CFG: rdata = cfg_value;
           P_MAX_FRAME: rdata[KP_LEN_W-1:0] = max_frame_q;
           P_MAC_LO: rdata = mac_addr_q[31:0];
@@ -514,11 +574,17 @@ module kp_csr_regs (
           P_PAUSE_QUANTA: rdata[15:0] = pause_quanta_q;
           P_REFRESH: rdata[REFRESH_W-1:0] = refresh_q;
           P_HEADROOM: rdata[KP_CNT_W-1:0] = headroom_sh_q;
+          P_PFC_RX_EN: rdata[KP_PRIOS-1:0] = pfc_rx_en_q;
+          P_PFC_RX_RATE: rdata[KP_PFC_RX_RATE_W-1:0] = pfc_rx_rate_q;
+          P_PFC_RX_LIMIT: rdata[KP_PFC_RX_LIMIT_W-1:0] = pfc_rx_limit_q;
+          P_PFC_RX_PAUSE: rdata[KP_PRIOS-1:0] = pr_pause[p*KP_PRIOS+:KP_PRIOS];
+          P_PFC_RX_STUCK: rdata[KP_PRIOS-1:0] = stuck_status[p*KP_PRIOS+:KP_PRIOS];
           default: rdata[PCP_MAP_W-1:0] = dscp_map_q[rd_word[2:0]*PCP_MAP_W+:PCP_MAP_W];
         endcase
       end
 
       assign port_rdata[p*DATA_W+:DATA_W] = rdata;
+      assign stuck_status[p*KP_PRIOS+:KP_PRIOS] = stuck_q;
 
       // outputs
       assign cs_max_frame[p*KP_LEN_W+:KP_LEN_W] = max_frame_q;
@@ -531,6 +597,9 @@ module kp_csr_regs (
       assign cs_pause_quanta[p*16+:16] = pause_quanta_q;
       assign cs_refresh[p*REFRESH_W+:REFRESH_W] = refresh_q;
       assign cs_headroom[p*KP_CNT_W+:KP_CNT_W] = headroom_q;
+      assign cs_pfc_rx_en[p*KP_PRIOS+:KP_PRIOS] = pfc_rx_en_q;
+      assign cs_pfc_rx_rate[p*KP_PFC_RX_RATE_W+:KP_PFC_RX_RATE_W] = pfc_rx_rate_q;
+      assign cs_pfc_rx_limit[p*KP_PFC_RX_LIMIT_W+:KP_PFC_RX_LIMIT_W] = pfc_rx_limit_q;
     end
   endgenerate
 

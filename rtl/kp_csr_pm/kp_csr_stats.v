@@ -8,6 +8,9 @@ module kp_csr_stats (
     pf_ev,
     ad_gev,
     ad_overrun_ev,
+    ig_pause_valid,
+    ig_ctrl_ev,
+    pr_ev_xoff,
     sc_ev_host_pkt,
     bf_ev_ecc_corr,
     bf_ev_ecc_uncorr,
@@ -38,6 +41,9 @@ module kp_csr_stats (
   input wire [NUM_PORTS*KP_PF_EV_W-1:0] pf_ev;
   input wire [KP_AD_GEV_W-1:0] ad_gev;
   input wire [NUM_PORTS-1:0] ad_overrun_ev;
+  input wire [NUM_PORTS-1:0] ig_pause_valid;
+  input wire [NUM_PORTS-1:0] ig_ctrl_ev;
+  input wire [NUM_PORTS*KP_PRIOS-1:0] pr_ev_xoff;
   input wire sc_ev_host_pkt;
   input wire bf_ev_ecc_corr;
   input wire bf_ev_ecc_uncorr;
@@ -56,6 +62,9 @@ module kp_csr_stats (
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port_events
       assign port_inc[p*KP_PS_COUNT+:KP_PS_COUNT] = {
+        pr_ev_xoff[p*KP_PRIOS+:KP_PRIOS],
+        ig_ctrl_ev[p],
+        ig_pause_valid[p],
         ad_overrun_ev[p],
         ig_ev[p*KP_IG_EV_W+KP_IG_EV_OVERFLOW],
         pf_ev[p*KP_PF_EV_W+:KP_PF_EV_W],
@@ -86,10 +95,10 @@ module kp_csr_stats (
       kp_csr_counter #(
           .WIDTH(STAT_W)
       ) u_counter (
-          .clk  (clk),
-          .scan_en  (scan_en),
+          .clk(clk),
+          .scan_en(scan_en),
           .rst_n(rst_n),
-          .inc  (port_inc[c]),
+          .inc(port_inc[c]),
           .value(port_count[c*STAT_W+:STAT_W])
       );
     end
@@ -97,10 +106,10 @@ module kp_csr_stats (
       kp_csr_counter #(
           .WIDTH(STAT_W)
       ) u_counter (
-          .clk  (clk),
-          .scan_en  (scan_en),
+          .clk(clk),
+          .scan_en(scan_en),
           .rst_n(rst_n),
-          .inc  (global_inc[c]),
+          .inc(global_inc[c]),
           .value(global_count[c*STAT_W+:STAT_W])
       );
     end

@@ -13,8 +13,9 @@ from csr_map import PRIOS
 CLOCK_PERIOD_PS = 3000
 RESP_OKAY = 0
 RESP_SLVERR = 2
-EVENT_INPUTS = ("ig_ev", "ic_ev", "ad_ev", "pf_ev", "ad_overrun_ev")
-PORT_EVENT_WIDTHS = {"ig_ev": 6, "ic_ev": 3, "ad_ev": 6, "pf_ev": 2, "ad_overrun_ev": 1}
+EVENT_INPUTS = ("ig_ev", "ic_ev", "ad_ev", "pf_ev", "ad_overrun_ev", "ig_pause_valid", "ig_ctrl_ev", "pr_ev_xoff")
+PORT_EVENT_WIDTHS = {"ig_ev": 6, "ic_ev": 3, "ad_ev": 6, "pf_ev": 2, "ad_overrun_ev": 1, "ig_pause_valid": 1,
+                     "ig_ctrl_ev": 1, "pr_ev_xoff": 8}
 
 
 class QpModel:
@@ -75,7 +76,7 @@ class CsrBench:
         for name in ("ad_gev", "ad_drop_valid", "ad_drop_qid", "ad_drop_reason", "ad_int_lossless",
                      "pf_ev_storm", "sc_ev_host_pkt", "bf_ev_ecc_corr", "bf_ev_ecc_uncorr", "bf_wr_nofree",
                      "lk_int_parity", "ig_busy", "pa_busy", "ic_busy", "ad_busy", "bf_busy", "lk_busy",
-                     "sc_busy", "pf_busy", "mac_rx_tvalid", "cr_tvalid", "qc_reg_ready", "qc_reg_rsp_valid",
+                     "sc_busy", "pf_busy", "pr_busy", "pr_pause", "pr_stuck", "mac_rx_tvalid", "cr_tvalid", "qc_reg_ready", "qc_reg_rsp_valid",
                      "qc_reg_rsp_data", "s_axil_awprot", "s_axil_arprot"):
             getattr(dut, name).value = 0
         dut.lk_used_cells.value = 0

@@ -35,13 +35,17 @@ def queue_base(port, prio):
     return port_base(port) + 0x100 + 0x20 * prio
 
 
+def pfc_rx_rate_reset(num_ports):
+    return 76800 if num_ports == 1 else 19200
+
+
 def register_map(num_ports):
     regs = [
         Reg("ID", 0x000, "RO", 0x4B500000 | num_ports),
         Reg("CTRL", 0x004, "RW", 0x100, 0x10F),
         Reg("STATUS", 0x008, "RO", None),
         Reg("INT_STATUS", 0x00C, "W1C", 0),
-        Reg("INT_ENABLE", 0x010, "RW", 0, 0x3F),
+        Reg("INT_ENABLE", 0x010, "RW", 0, 0x7F),
         Reg("TICK_DIV", 0x014, "RW", 333, 0xFFFF),
         Reg("COMMIT", 0x018, "WO", 0),
         Reg("SHARED_POOL", 0x01C, "RW", 0, 0x7FFF, "cs_shared_pool", 0, True),
@@ -79,6 +83,14 @@ def register_map(num_ports):
         for k in range(8):
             regs.append(Reg(f"P{port}_DSCP_MAP{k}", base + 0x20 + 4 * k, "RW", dscp_reset(k), 0xFFFFFF,
                             "cs_dscp_map", (port * 64 + 8 * k) * 3))
+        regs += [
+            Reg(f"P{port}_PFC_RX_EN", base + 0x40, "RW", 0, 0xFF, "cs_pfc_rx_en", 8 * port),
+            Reg(f"P{port}_PFC_RX_RATE", base + 0x44, "RW", pfc_rx_rate_reset(num_ports), 0x1FFFF, "cs_pfc_rx_rate",
+                17 * port, low=1),
+            Reg(f"P{port}_PFC_RX_LIMIT", base + 0x48, "RW", 0, 0xFFFF, "cs_pfc_rx_limit", 16 * port),
+            Reg(f"P{port}_PFC_RX_PAUSE", base + 0x4C, "RO", 0),
+            Reg(f"P{port}_PFC_RX_STUCK", base + 0x50, "W1C", 0),
+        ]
         for prio in range(PRIOS):
             qid = port * PRIOS + prio
             qb = queue_base(port, prio)
@@ -104,10 +116,12 @@ def cfg_fields(port, value):
 
 
 def unmapped(num_ports):
-    holes = [0x03C, 0x07C, 0x080, 0x0FC, 0x0400, 0x0FFC, 0x1040, 0x10FC, 0x111C, 0x11FC, 0x1200, 0x13FC,
-             0x2090, 0x20FC, 0x2450, 0x247C, 0x2480, 0x2FFC, 0x3400, 0x4000, 0x8000, 0xFFFC]
+    holes = [0x03C, 0x07C, 0x080, 0x0FC, 0x0400, 0x0FFC, 0x1054, 0x1058, 0x107C, 0x1080, 0x10FC, 0x111C,
+             0x11FC, 0x1200, 0x13FC, 0x20E0, 0x20FC, 0x2450, 0x247C, 0x2480, 0x2FFC, 0x3400, 0x4000, 0x8000, 0xFFFC]
     if num_ports == 1:
         holes += [0x1400, 0x1800, 0x1C1C, 0x2100, 0x2300, 0x3100, 0x33FC]
+    else:
+        holes += [0x1C54, 0x1CFC, 0x23E0]
     return holes
 
 

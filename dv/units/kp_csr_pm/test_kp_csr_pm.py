@@ -25,11 +25,12 @@ QP_DATA_HI = 0x068
 QP_CMD = 0x06C
 TIME_US = 0x070
 GLOBAL_COUNTERS = 10
-PORT_COUNTERS = 18
-# counter index of each event bit; the ingress overflow event, last in its group, is counter 16, and the
-# admission overrun event counter 17
+PORT_COUNTERS = 28
+# counter index of each event bit; the ingress overflow event, last in its group, is counter 16, the
+# admission overrun event counter 17, and the pause reception events follow from 18
 EVENT_INDEX = {"ig_ev": (0, 1, 2, 3, 4, 16), "ic_ev": (5, 6, 7), "ad_ev": tuple(range(8, 14)), "pf_ev": (14, 15),
-               "ad_overrun_ev": (17,)}
+               "ad_overrun_ev": (17,), "ig_pause_valid": (18,), "ig_ctrl_ev": (19,),
+               "pr_ev_xoff": tuple(range(20, 28))}
 REASONS = 4
 
 
@@ -570,8 +571,9 @@ async def drop_counter_read_bound(dut):
 @cocotb.test()
 async def interrupts(dut):
     bench = await start(dut)
+    last_stuck = 1 << (bench.nq - 1)
     causes = [("ad_int_lossless", 1), ("ad_gev", 1 << 2), ("bf_ev_ecc_uncorr", 1), ("bf_wr_nofree", 1),
-              ("pf_ev_storm", 1), ("lk_int_parity", 1)]
+              ("pf_ev_storm", 1), ("lk_int_parity", 1), ("pr_stuck", last_stuck)]
     for bit, (name, value) in enumerate(causes):
         await bench.pulse(name, value)
         await bench.wait(2)
@@ -596,7 +598,7 @@ async def interrupts(dut):
     assert await bench.read_ok(INT_STATUS) == 0
 
     # irq follows the enabled status one cycle later
-    await bench.write_ok(INT_ENABLE, 0x3F)
+    await bench.write_ok(INT_ENABLE, 0x7F)
     mark = len(bench.irq_trace)
     await FallingEdge(dut.clk)
     dut.pf_ev_storm.value = 1
@@ -767,7 +769,7 @@ async def q_channel_synchronizer(dut):
 @cocotb.test()
 async def q_channel_deny(dut):
     bench = await start(dut)
-    busy = ["ig_busy", "pa_busy", "ic_busy", "ad_busy", "bf_busy", "lk_busy", "sc_busy", "pf_busy"]
+    busy = ["ig_busy", "pa_busy", "ic_busy", "ad_busy", "bf_busy", "lk_busy", "sc_busy", "pf_busy", "pr_busy"]
     for name in busy:
         await FallingEdge(dut.clk)
         getattr(dut, name).value = 1
@@ -815,7 +817,7 @@ async def receive_clock_enables(dut):
             getattr(dut, name).value = 0
     await Timer(1, unit="ps")
     assert int(dut.cs_rx_clk_en.value) == 0
-    for name in ("ad_busy", "bf_busy", "lk_busy", "sc_busy", "pf_busy"):
+    for name in ("ad_busy", "bf_busy", "lk_busy", "sc_busy", "pf_busy", "pr_busy"):
         getattr(dut, name).value = 1
         await Timer(1, unit="ps")
         assert int(dut.cs_rx_clk_en.value) == 0, f"{name} opened a receive clock"
@@ -874,7 +876,7 @@ async def c_header_matches_map(dut):
             shared += 1
     assert shared > 60
     for name in ("KP_INT_LOSSLESS_DROP", "KP_INT_CR_UNDERFLOW", "KP_INT_ECC_UNCORRECTABLE", "KP_INT_NO_FREE_CELL",
-                 "KP_INT_STORM", "KP_INT_PARITY_FATAL"):
+                 "KP_INT_STORM", "KP_INT_PARITY_FATAL", "KP_INT_PFC_RX_STUCK"):
         assert values[name] == 1 << vh[name], name
 
     # addresses and reset values from the register map
@@ -887,7 +889,8 @@ async def c_header_matches_map(dut):
     for name, reg_name in (("KP_RST_TICK_DIV", "TICK_DIV"), ("KP_RST_PCP_MAP", "P0_PCP_MAP"),
                            ("KP_RST_REFRESH", "P0_REFRESH"), ("KP_RST_PP_XOFF", "Q0_XOFF"),
                            ("KP_RST_CTRL", "CTRL"), ("KP_P_REFRESH_MASK", "P0_REFRESH"),
-                           ("KP_P_MAX_FRAME_MASK", "P0_MAX_FRAME")):
+                           ("KP_P_MAX_FRAME_MASK", "P0_MAX_FRAME"), ("KP_P_PFC_RX_RATE_MASK", "P0_PFC_RX_RATE"),
+                           ("KP_P_PFC_RX_LIMIT_MASK", "P0_PFC_RX_LIMIT"), ("KP_RST_PFC_RX_RATE_KP4", "P0_PFC_RX_RATE")):
         want = regs[reg_name].mask if name.endswith("_MASK") else regs[reg_name].reset
         if reg_name == "CTRL":
             want = 0x100
