@@ -8,6 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
@@ -49,6 +50,9 @@ class KpEnv:
         self.model = KpModel(num_ports)
         self.errors = []
         self.cycle = 0
+        self.first_edge_ps = None
+        # called as listener(cycle) when rst_n falls, with the first cycle that ends in reset
+        self.reset_listeners = []
 
         dut.rst_n.value = Immediate(1)
         dut.qreqn.value = 1
@@ -137,6 +141,19 @@ class KpEnv:
         while True:
             await RisingEdge(self.dut.clk)
             self.cycle += 1
+            if self.first_edge_ps is None:
+                self.first_edge_ps = get_sim_time("ps")
+
+    def edge_index(self, time_ps=None):
+        """Number of the last rising edge of clk at or before time_ps (now by default), as self.cycle counts."""
+        time_ps = get_sim_time("ps") if time_ps is None else time_ps
+        if self.first_edge_ps is None or time_ps < self.first_edge_ps:
+            return 0
+        return (time_ps - self.first_edge_ps) // (CLK_NS * 1000) + 1
+
+    def edge_time(self, index):
+        """Simulation time in ps of rising edge index."""
+        return self.first_edge_ps + (index - 1) * CLK_NS * 1000
 
     async def _host_monitor(self):
         while True:
@@ -336,6 +353,8 @@ class KpEnv:
         self.in_reset = True
         self.port_up = False
         self.dut.rst_n.value = 0
+        for listener in self.reset_listeners:
+            listener(self.edge_index() + 1)
         if not self.clock_started:
             # a falling edge of rst_n resets the synchronizer before the first clock edge
             await Timer(1, "ns")

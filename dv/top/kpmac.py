@@ -113,6 +113,8 @@ class MacDriver:
         self.ports = [PortStream(port) for port in range(num_ports)]
         self.gap = [None] * num_ports
         self.beat_listeners = []
+        # called as listener(port, record, cycle) when a frame's last beat is accepted
+        self.frame_listeners = []
         self.cut = []
         self.driven = None
         self.signals = (self.dut.mac_rx_tdata, self.dut.mac_rx_tkeep, self.dut.mac_rx_tvalid,
@@ -243,6 +245,8 @@ class MacDriver:
             if record.label is not None:
                 env.log.info("mac frame %s ends at cycle %d", record.label, env.cycle)
             port.frame = None
+            for listener in self.frame_listeners:
+                listener(port.index, record, env.cycle)
 
     def _reset_cycle(self):
         for port in self.ports:

@@ -3,7 +3,7 @@ import zlib
 from contextlib import contextmanager
 from dataclasses import dataclass
 
-from . import regs
+from . import pfcrx, regs
 
 NUM_CELLS = 16384
 CAP_MARGIN = 256
@@ -34,6 +34,16 @@ RUNT = "runt"
 SYNC = "sync"
 DISABLED = "disabled"
 UNKNOWN_QP = "unknown_qp"
+PFC_ACTED = "pfc"
+CTRL_CONSUMED = "ctrl"
+
+# control frame rows and their counters
+CONTROL_COUNTERS = {
+    pfcrx.RUNT: (RUNT, "DROP_RUNT"),
+    pfcrx.FCS: (FCS, "DROP_FCS"),
+    pfcrx.ACTED: (PFC_ACTED, "PFC_RX_FRAMES"),
+    pfcrx.CONSUMED: (CTRL_CONSUMED, "CTRL_DISCARD"),
+}
 
 VERDICT_COUNTERS = {
     FCS: "DROP_FCS",
@@ -103,6 +113,7 @@ class Outcome:
     data: bytes = b""
     cnp: bool = False
     cells_used: int = 0
+    control: pfcrx.ControlClass = None
 
     @property
     def forwarded(self):
@@ -298,6 +309,7 @@ class KpModel:
         self.buffered = 0
         self.cnp_requests = []
         self.held_frames = []
+        self.pfc_rx_pause = [0] * self.num_ports
 
     def _shadowed_addrs(self):
         addrs = [regs.SHARED_POOL, regs.QP_ECN_MIN, regs.QP_ECN_MAX, regs.QP_ECN_SLOPE]
@@ -382,12 +394,18 @@ class KpModel:
         if addr == regs.QP_CMD:
             self._qp_command(value & 3)
             return
+        for port in range(self.num_ports):
+            if addr == regs.port_reg(port, regs.P_PFC_RX_STUCK):
+                self.regs[addr] &= ~value & 0xFF
+                return
         mask = self.write_mask(addr)
         if mask is None:
             return
         stored = value & mask
         if any(addr == regs.port_reg(port, regs.P_MAX_FRAME) for port in range(self.num_ports)):
             stored = min(max(stored, 64), 16320)
+        if any(addr == regs.port_reg(port, regs.P_PFC_RX_RATE) for port in range(self.num_ports)):
+            stored = max(stored, 1)
         self.regs[addr] = stored
         for port in range(self.num_ports):
             if addr == regs.port_reg(port, regs.P_CFG):
@@ -440,6 +458,9 @@ class KpModel:
         if in_progress:
             stats["DISCARD_SYNC"] += 1
             return Outcome(False, SYNC)
+        control = pfcrx.classify(frame, fcs_error, self.port_mac(port))
+        if control.control:
+            return self._control(port, control)
         if not state.enabled:
             return Outcome(False, DISABLED)
         stats["RX_FRAMES"] += 1
@@ -501,6 +522,31 @@ class KpModel:
         outcome.data = data_out
         self.buffered += 1
         return outcome
+
+    def port_mac(self, port):
+        return pfcrx.mac_bytes(self.regs[regs.port_reg(port, regs.P_MAC_HI)],
+                               self.regs[regs.port_reg(port, regs.P_MAC_LO)])
+
+    def _control(self, port, control):
+        """A control frame, whatever CTRL.PORT_EN says: one counter, and no cell."""
+        stats = self.port_stats[port]
+        reason, counter = CONTROL_COUNTERS[control.kind]
+        stats[counter] += 1
+        for prio in control.xoff_prios():
+            stats[f"PFC_RX_XOFF{prio}"] += 1
+        return Outcome(False, reason, control=control)
+
+    # pause reception status
+    def pfc_rx_stuck(self, port, prio):
+        """The stuck watch of (port, prio) fires."""
+        addr = regs.port_reg(port, regs.P_PFC_RX_STUCK)
+        self.regs[addr] |= 1 << prio
+        self.int_status |= 1 << regs.INT_PFC_RX_STUCK
+
+    def set_pfc_rx_pause(self, port, value):
+        """The port's tx_pause bits as last seen, which PFC_RX_PAUSE reads."""
+        self.pfc_rx_pause[port] = value & 0xFF
+        self.regs[regs.port_reg(port, regs.P_PFC_RX_PAUSE)] = value & 0xFF
 
     def _verdict(self, hdr, body, wire_len, fcs_error, oversize):
         if oversize:

@@ -47,6 +47,14 @@ P_PAUSE_QUANTA = 0x014
 P_REFRESH = 0x018
 P_HEADROOM = 0x01C
 P_DSCP_MAP = 0x020
+P_PFC_RX_EN = 0x040
+P_PFC_RX_RATE = 0x044
+P_PFC_RX_LIMIT = 0x048
+P_PFC_RX_PAUSE = 0x04C
+P_PFC_RX_STUCK = 0x050
+
+# PFC_RX_RATE after reset, by NUM_PORTS
+PFC_RX_RATE_RESET = {1: 76800, 4: 19200}
 
 # queue block inside a port block
 Q_BASE = 0x100
@@ -84,7 +92,9 @@ PORT_STATS = (
     "PFC_XON_FRAMES",
     "DROP_OVERFLOW",
     "DROP_OVERRUN",
-)
+    "PFC_RX_FRAMES",
+    "CTRL_DISCARD",
+) + tuple(f"PFC_RX_XOFF{prio}" for prio in range(8))
 
 GLOBAL_STATS = (
     "HOST_PKTS",
@@ -108,6 +118,8 @@ INT_ECC_UNCORRECTABLE = 2
 INT_NO_FREE_CELL = 3
 INT_STORM = 4
 INT_PARITY_FATAL = 5
+INT_PFC_RX_STUCK = 6
+INT_CAUSES = 0x7F
 
 
 def port_reg(port, offset):
@@ -132,6 +144,10 @@ def threshold_addrs(port, prio):
 
 def port_stat(port, name):
     return PSTAT_BASE + PSTAT_STRIDE * port + 8 * PORT_STATS.index(name)
+
+
+def pfc_rx_xoff_stat(port, prio):
+    return port_stat(port, f"PFC_RX_XOFF{prio}")
 
 
 def global_stat(name):
@@ -183,6 +199,11 @@ def reset_values(num_ports):
         values[port_reg(port, P_HEADROOM)] = 0
         for k in range(8):
             values[port_reg(port, P_DSCP_MAP + 4 * k)] = dscp_map_reset(k)
+        values[port_reg(port, P_PFC_RX_EN)] = 0
+        values[port_reg(port, P_PFC_RX_RATE)] = PFC_RX_RATE_RESET[num_ports]
+        values[port_reg(port, P_PFC_RX_LIMIT)] = 0
+        values[port_reg(port, P_PFC_RX_PAUSE)] = 0
+        values[port_reg(port, P_PFC_RX_STUCK)] = 0
         for prio in range(8):
             values[queue_reg(port, prio, Q_FLOOR)] = 0
             values[queue_reg(port, prio, Q_ALPHA)] = 0
@@ -208,7 +229,7 @@ def reset_values(num_ports):
 # register widths, for the model's view of what a write stores
 WRITE_MASKS = {
     CTRL: 0x10F,
-    INT_ENABLE: 0x3F,
+    INT_ENABLE: 0x7F,
     TICK_DIV: 0xFFFF,
     SHARED_POOL: 0x7FFF,
     CNP_INTERVAL: 0x1FFF,
@@ -231,6 +252,9 @@ PORT_WRITE_MASKS = {
     P_PAUSE_QUANTA: 0xFFFF,
     P_REFRESH: 0xFFFFF,
     P_HEADROOM: 0x7FFF,
+    P_PFC_RX_EN: 0xFF,
+    P_PFC_RX_RATE: 0x1FFFF,
+    P_PFC_RX_LIMIT: 0xFFFF,
 }
 QUEUE_WRITE_MASKS = {
     Q_FLOOR: 0x7FFF,

@@ -1,0 +1,219 @@
+import math
+import struct
+from fractions import Fraction
+
+import pytest
+from scapy.contrib.mac_control import MACControlClassBasedFlowControl
+from scapy.layers.l2 import Dot1Q, Ether
+
+from kpmodel import KpModel, packets, regs
+from kpmodel import pfcrx
+from kpmodel.pfcrx import EITHER, HIGH, LOW, PauseTimers, classify, pause_bounds, stuck_window
+
+NO_MAC = bytes(6)
+OWN_MAC = bytes.fromhex("02a1b2c3d4e5")
+
+
+def pfc_wire(times, enables, dst="01:80:c2:00:00:01", opcode=0x0101, length=64, tagged=False):
+    fields = {"_op_code": opcode, "_reserved": enables >> 8}
+    for prio in range(8):
+        fields[f"c{prio}_enabled"] = enables >> prio & 1
+        fields[f"c{prio}_pause_time"] = times[prio]
+    frame = Ether(dst=dst, src="02:00:00:00:00:a1")
+    if tagged:
+        frame = Ether(dst=dst, src="02:00:00:00:00:a1", type=0x8100) / Dot1Q(prio=5, vlan=7, type=0x8808)
+    body = bytes(frame / MACControlClassBasedFlowControl(**fields))
+    body = body[:length - 4].ljust(length - 4, b"\x00")
+    return packets.with_fcs(body)
+
+
+TIMES = (1, 0, 0xFFFF, 7, 0, 300, 2, 0x8000)
+
+
+def test_classify_rows():
+    good = pfc_wire(TIMES, 0xA5)
+    acted = classify(good, False, NO_MAC)
+    assert acted.kind == pfcrx.ACTED and acted.enables == 0xA5 and acted.times == TIMES
+    assert acted.xoff_prios() == [0, 2, 5, 7]
+    assert classify(good, True, NO_MAC).kind == pfcrx.FCS
+    assert classify(pfc_wire(TIMES, 0xA5, length=60), True, NO_MAC).kind == pfcrx.RUNT
+    assert classify(pfc_wire(TIMES, 0xA5, length=68), False, NO_MAC).kind == pfcrx.CONSUMED
+    assert classify(pfc_wire(TIMES, 0xA5, opcode=0x0001), False, NO_MAC).kind == pfcrx.CONSUMED
+    assert classify(pfc_wire(TIMES, 0xA5, tagged=True), False, NO_MAC).kind == pfcrx.DATA
+    assert classify(good, False, NO_MAC, in_sync=False).kind == pfcrx.SYNC
+    assert classify(packets.with_fcs(packets.udp_sized(60)), False, NO_MAC).kind == pfcrx.DATA
+    # a frame too short to hold an EtherType is a data frame
+    assert classify(good[:13], False, NO_MAC).kind == pfcrx.DATA
+
+
+def test_classify_destination():
+    own = pfc_wire(TIMES, 0x01, dst="02:a1:b2:c3:d4:e5")
+    assert classify(own, False, OWN_MAC).kind == pfcrx.ACTED
+    assert classify(own, False, NO_MAC).kind == pfcrx.CONSUMED
+    other = pfc_wire(TIMES, 0x01, dst="02:a1:b2:c3:d4:e6")
+    assert classify(other, False, OWN_MAC).kind == pfcrx.CONSUMED
+    assert pfcrx.mac_bytes(0x02A1, 0xB2C3D4E5) == OWN_MAC
+
+
+def test_reserved_enable_bits_ignored():
+    frame = classify(pfc_wire(TIMES, 0xFF00), False, NO_MAC)
+    assert frame.kind == pfcrx.ACTED and frame.enables == 0 and frame.xoff_prios() == []
+
+
+def model_with_port(enabled):
+    model = KpModel(1)
+    model.write(regs.SHARED_POOL, 8000)
+    model.write(regs.COMMIT, 1)
+    model.write(regs.CTRL, 0x100 | int(enabled))
+    return model
+
+
+@pytest.mark.parametrize("enabled", [False, True])
+def test_model_counts_control_frames(enabled):
+    model = model_with_port(enabled)
+    frames = [
+        (pfc_wire(TIMES, 0xA5), False, "pfc"),
+        (pfc_wire(TIMES, 0xA5, length=60), False, "runt"),
+        (pfc_wire(TIMES, 0xA5), True, "fcs"),
+        (pfc_wire(TIMES, 0xA5, length=68), False, "ctrl"),
+        (pfc_wire(TIMES, 0xA5, opcode=0x0001), False, "ctrl"),
+    ]
+    for wire, fcs_error, reason in frames:
+        out = model.receive(0, wire, fcs_error)
+        assert not out.forwarded and out.reason == reason and out.control is not None
+    stats = model.port_stats[0]
+    assert stats["PFC_RX_FRAMES"] == 1 and stats["CTRL_DISCARD"] == 2
+    assert stats["DROP_RUNT"] == 1 and stats["DROP_FCS"] == 1 and stats["RX_FRAMES"] == 0
+    assert [stats[f"PFC_RX_XOFF{prio}"] for prio in range(8)] == [1, 0, 1, 0, 0, 1, 0, 1]
+    assert model.charged_total == 0 and stats["ADMIT"] == 0
+
+
+def test_model_tagged_control_is_data():
+    model = model_with_port(True)
+    out = model.receive(0, pfc_wire(TIMES, 0xA5, tagged=True))
+    assert out.forwarded and out.meta.aprio == 0 and not out.meta.roce
+    assert model.port_stats[0]["RX_FRAMES"] == 1 and model.port_stats[0]["PFC_RX_FRAMES"] == 0
+    # on a disabled port it is a data frame too, so it is not counted
+    model = model_with_port(False)
+    assert model.receive(0, pfc_wire(TIMES, 0xA5, tagged=True)).reason == "disabled"
+    assert model.port_stats[0]["RX_FRAMES"] == 0
+
+
+def test_model_mac_address_from_registers():
+    model = model_with_port(True)
+    model.write(regs.port_reg(0, regs.P_MAC_HI), 0x02A1)
+    model.write(regs.port_reg(0, regs.P_MAC_LO), 0xB2C3D4E5)
+    assert model.receive(0, pfc_wire(TIMES, 1, dst="02:a1:b2:c3:d4:e5")).reason == "pfc"
+
+
+def test_model_registers():
+    for ports, rate in ((1, 76800), (4, 19200)):
+        model = KpModel(ports)
+        reset = regs.reset_values(ports)
+        for port in range(ports):
+            assert reset[regs.port_reg(port, regs.P_PFC_RX_RATE)] == rate
+            assert reset[regs.port_reg(port, regs.P_PFC_RX_EN)] == 0
+            assert reset[regs.port_reg(port, regs.P_PFC_RX_STUCK)] == 0
+        addr = regs.port_reg(ports - 1, regs.P_PFC_RX_RATE)
+        model.write(addr, 0)
+        assert model.regs[addr] == 1
+        model.write(addr, 0xFFFFFFFF)
+        assert model.regs[addr] == 0x1FFFF
+    model = KpModel(1)
+    model.pfc_rx_stuck(0, 3)
+    model.pfc_rx_stuck(0, 6)
+    stuck = regs.port_reg(0, regs.P_PFC_RX_STUCK)
+    assert model.regs[stuck] == 0x48 and model.int_status == 1 << regs.INT_PFC_RX_STUCK
+    model.write(stuck, 0x08)
+    assert model.regs[stuck] == 0x40
+    model.write(regs.INT_STATUS, 1 << 6)
+    assert model.int_status == 0
+    assert regs.WRITE_MASKS[regs.INT_ENABLE] == 0x7F
+
+
+def test_counter_addresses():
+    assert regs.port_stat(0, "PFC_RX_FRAMES") == 0x2000 + 8 * 18
+    assert regs.port_stat(1, "CTRL_DISCARD") == 0x2100 + 8 * 19
+    assert regs.pfc_rx_xoff_stat(3, 7) == 0x2300 + 8 * 27
+    assert len(regs.PORT_STATS) == 28
+
+
+def test_pause_bounds_defaults():
+    # 0xFFFF quanta: 111,846 cycles in KP1 and 447,385 in KP4
+    assert pause_bounds(0, 0xFFFF, 76800)[0] == 111846 == math.floor(Fraction(0xFFFF * 131072, 76800))
+    assert pause_bounds(0, 0xFFFF, 19200)[0] == 447385
+    high_end, low_from = pause_bounds(100, 1, 76800)
+    assert high_end == 101 and low_from == 112
+    assert pause_bounds(0, 1, 1)[0] == 131072
+
+
+def test_timer_single_load():
+    timers = PauseTimers(1)
+    timers.write_enable(0, 10, 12, 0xFF)
+    high_end, low_from = pause_bounds(100, 50, 76800)
+    timers.load(0, 100, 0x08, [0, 0, 0, 50, 0, 0, 0, 0])
+    assert timers.expect(0, 3, 107) == EITHER
+    assert timers.expect(0, 3, 108) == HIGH
+    assert timers.expect(0, 3, high_end) == HIGH
+    assert timers.expect(0, 3, high_end + 1) == EITHER
+    assert timers.expect(0, 3, low_from - 1) == EITHER
+    assert timers.expect(0, 3, low_from) == LOW
+    assert timers.expect(0, 2, 150) == LOW
+
+
+def test_timer_enable_history():
+    timers = PauseTimers(1)
+    timers.load(0, 100, 0x01, [1000] + [0] * 7)
+    assert timers.expect(0, 0, 200) == LOW
+    entry = timers.write_enable(0, 300, None, 0x01)
+    assert timers.expect(0, 0, 299) == LOW
+    assert timers.expect(0, 0, 400) == EITHER
+    timers.settle_enable(entry, 305)
+    assert timers.expect(0, 0, 312) == EITHER
+    assert timers.expect(0, 0, 313) == HIGH
+    timers.write_enable(0, 500, 503, 0x00)
+    assert timers.expect(0, 0, 499) == HIGH
+    assert timers.expect(0, 0, 505) == EITHER
+    assert timers.expect(0, 0, 511) == LOW
+
+
+def test_timer_reload_and_stop():
+    timers = PauseTimers(1)
+    timers.write_enable(0, 0, 0, 0xFF)
+    timers.load(0, 100, 0x01, [10] + [0] * 7)
+    high_end, _ = pause_bounds(100, 10, 76800)
+    # a reload while running keeps the bit high through its own first cycles
+    timers.load(0, 110, 0x01, [10] + [0] * 7)
+    assert all(timers.expect(0, 0, cycle) == HIGH for cycle in range(108, pause_bounds(110, 10, 76800)[0] + 1))
+    # a time of 0 stops it: either until 8 cycles later, then low
+    timers.load(0, 120, 0x01, [0] * 8)
+    assert timers.expect(0, 0, 119) == HIGH
+    assert timers.expect(0, 0, 121) == EITHER
+    assert timers.expect(0, 0, 128) == LOW
+    # a time of 0 to a stopped timer keeps it low
+    timers.load(0, 200, 0x01, [0] * 8)
+    assert timers.expect(0, 0, 201) == LOW
+    timers.reset(300)
+    assert timers.expect(0, 0, 301) == LOW and timers.last_load(0, 0) is None
+
+
+def test_timer_boundaries():
+    timers = PauseTimers(4)
+    timers.load(2, 100, 0x10, [0, 0, 0, 0, 3, 0, 0, 0])
+    high_end, low_from = pause_bounds(100, 3, 19200)
+    points = []
+    cycle = 0
+    while (cycle := timers.next_after(2, 4, cycle)) is not None:
+        points.append(cycle)
+    assert points == sorted({0, 100, 108, high_end + 1, low_from})[1:]
+
+
+def test_stuck_window():
+    assert stuck_window(1000, 4, 10) == (1040, 1068)
+
+
+def test_pfc_wire_layout():
+    wire = pfc_wire(TIMES, 0x1A5)
+    assert wire[12:14] == b"\x88\x08" and wire[14:16] == b"\x01\x01"
+    assert struct.unpack(">H", wire[16:18])[0] == 0x1A5
+    assert struct.unpack(">8H", wire[18:34]) == TIMES
