@@ -1,2 +1,3 @@
+rtl/kp_ingress/kp_ingress_ctrl.v
 rtl/kp_ingress/kp_ingress_port.v
 rtl/kp_ingress/kp_ingress.v

@@ -10,6 +10,7 @@ module kp_ingress (
     mac_rx_tuser,
     cs_port_en,
     cs_max_frame,
+    cs_mac_addr,
     cs_rx_hold,
     cs_rx_clk_en,
     ig_cell_valid,
@@ -20,7 +21,10 @@ module kp_ingress (
     ig_cell_bytes,
     ig_cell_err,
     ig_busy,
-    ig_ev
+    ig_ev,
+    ig_ctrl_ev,
+    ig_pause_valid,
+    ig_pause_event
 );
 
   parameter NUM_PORTS = 1;
@@ -30,6 +34,7 @@ module kp_ingress (
   `include "kp_params.vh"
   `include "kp_cell.vh"
   `include "kp_stats.vh"
+  `include "kp_records.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam KEEP_W = MAC_W / 8;
@@ -47,6 +52,7 @@ module kp_ingress (
   input wire [NUM_PORTS-1:0] mac_rx_tuser;
   input wire [NUM_PORTS-1:0] cs_port_en;
   input wire [NUM_PORTS*KP_LEN_W-1:0] cs_max_frame;
+  input wire [NUM_PORTS*48-1:0] cs_mac_addr;
   input wire cs_rx_hold;
   input wire [NUM_PORTS-1:0] cs_rx_clk_en;
   output reg ig_cell_valid;
@@ -58,6 +64,9 @@ module kp_ingress (
   output reg [KP_CERR_W-1:0] ig_cell_err;
   output wire [NUM_PORTS-1:0] ig_busy;
   output reg [NUM_PORTS*KP_IG_EV_W-1:0] ig_ev;
+  output reg [NUM_PORTS-1:0] ig_ctrl_ev;
+  output reg [NUM_PORTS-1:0] ig_pause_valid;
+  output wire [NUM_PORTS*KP_PE_W-1:0] ig_pause_event;
 
   // the hold covers reset, because the qp init-done flag resets low
   wire rx_ready = !cs_rx_hold;
@@ -71,6 +80,8 @@ module kp_ingress (
   wire [NUM_PORTS*KP_CELL_BYTES_W-1:0] port_bytes;
   wire [NUM_PORTS*KP_CERR_W-1:0] port_err;
   wire [NUM_PORTS*KP_IG_EV_W-1:0] port_ev;
+  wire [NUM_PORTS-1:0] port_ctrl_ev;
+  wire [NUM_PORTS-1:0] port_pause;
   wire [NUM_PORTS-1:0] port_busy;
   reg [NUM_PORTS-1:0] grant;
 
@@ -100,6 +111,7 @@ module kp_ingress (
           .beat_user(mac_rx_tuser[p]),
           .port_en(cs_port_en[p]),
           .max_frame(cs_max_frame[p*KP_LEN_W+:KP_LEN_W]),
+          .mac_addr(cs_mac_addr[p*48+:48]),
           .slot_grant(grant[p]),
           .slot_ready(port_ready[p]),
           .slot_data(port_data[p*KP_CELL_W+:KP_CELL_W]),
@@ -108,6 +120,9 @@ module kp_ingress (
           .slot_bytes(port_bytes[p*KP_CELL_BYTES_W+:KP_CELL_BYTES_W]),
           .slot_err(port_err[p*KP_CERR_W+:KP_CERR_W]),
           .port_ev(port_ev[p*KP_IG_EV_W+:KP_IG_EV_W]),
+          .ctrl_ev(port_ctrl_ev[p]),
+          .pause_valid(port_pause[p]),
+          .pause_event(ig_pause_event[p*KP_PE_W+:KP_PE_W]),
           .port_busy(port_busy[p])
       );
 
@@ -180,9 +195,13 @@ module kp_ingress (
       ig_cell_bytes <= {KP_CELL_BYTES_W{1'b0}};
       ig_cell_err <= {KP_CERR_W{1'b0}};
       ig_ev <= {(NUM_PORTS * KP_IG_EV_W) {1'b0}};
+      ig_ctrl_ev <= {NUM_PORTS{1'b0}};
+      ig_pause_valid <= {NUM_PORTS{1'b0}};
     end else begin
       ig_cell_valid <= grant_any;
       ig_ev <= port_ev;
+      ig_ctrl_ev <= port_ctrl_ev;
+      ig_pause_valid <= port_pause;
       if (grant_any) begin
         last_port_q   <= grant_port;
         ig_cell_port  <= {{(KP_PORT_W - SEL_W) {1'b0}}, grant_port};

@@ -10,6 +10,7 @@ module kp_ingress_port (
     beat_user,
     port_en,
     max_frame,
+    mac_addr,
     slot_grant,
     slot_ready,
     slot_data,
@@ -18,6 +19,9 @@ module kp_ingress_port (
     slot_bytes,
     slot_err,
     port_ev,
+    ctrl_ev,
+    pause_valid,
+    pause_event,
     port_busy
 );
 
@@ -27,6 +31,7 @@ module kp_ingress_port (
   `include "kp_params.vh"
   `include "kp_cell.vh"
   `include "kp_stats.vh"
+  `include "kp_records.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam BEAT_BYTES = MAC_W / 8;
@@ -70,6 +75,7 @@ module kp_ingress_port (
   input wire beat_user;
   input wire port_en;
   input wire [KP_LEN_W-1:0] max_frame;
+  input wire [47:0] mac_addr;
   input wire slot_grant;
   output wire slot_ready;
   output wire [KP_CELL_W-1:0] slot_data;
@@ -78,6 +84,9 @@ module kp_ingress_port (
   output wire [KP_CELL_BYTES_W-1:0] slot_bytes;
   output wire [KP_CERR_W-1:0] slot_err;
   output reg [KP_IG_EV_W-1:0] port_ev;
+  output wire ctrl_ev;
+  output wire pause_valid;
+  output wire [KP_PE_W-1:0] pause_event;
   output wire port_busy;
 
   // input register
@@ -180,15 +189,45 @@ module kp_ingress_port (
   wire queue_full = (count_q == QUEUE_FULL);
   wire queue_two = (count_q <= QUEUE_ROOM_TWO);
 
-  // beat decode
+  // control frames, taken off the stream whatever the port enable says
   wire in_sync_beat = ig_valid_s1 && sync_q;
+  wire frame_idle = (state_q == ST_IDLE);
+  wire ctrl_beat;
+  wire ctrl_open;
+  wire ctrl_runt;
+  wire ctrl_fcs;
+
+  kp_ingress_ctrl #(
+      .MAC_W(MAC_W)
+  ) u_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scan_en(scan_en),
+      .beat_valid(in_sync_beat),
+      .frame_idle(frame_idle),
+      .beat_data(ig_data_s1),
+      .beat_bytes(ig_bytes_s1),
+      .beat_last(ig_last_s1),
+      .beat_user(ig_user_s1),
+      .mac_addr(mac_addr),
+      .ctrl_beat(ctrl_beat),
+      .ctrl_open(ctrl_open),
+      .ctrl_runt(ctrl_runt),
+      .ctrl_fcs(ctrl_fcs),
+      .ctrl_pause(pause_valid),
+      .ctrl_discard(ctrl_ev),
+      .pause_event(pause_event)
+  );
+
+  // beat decode
+  wire data_beat = in_sync_beat && !ctrl_beat;
   wire [ROOM_W-1:0] beat_bytes_ext = {{(ROOM_W - BEAT_BYTES_W) {1'b0}}, ig_bytes_s1};
   // a frame is cut at 255 cells even when MAX_FRAME allows up to 256, because
   // the charge and every cell count downstream are 8 bits wide
   wire [KP_LEN_W-1:0] frame_limit = (max_frame > FRAME_CAP) ? FRAME_CAP : max_frame;
   wire [ROOM_W-1:0] room_now = (state_q == ST_IDLE) ? {1'b0, frame_limit} : room_q;
-  wire frame_start = in_sync_beat && (state_q == ST_IDLE) && ig_en_s1;
-  wire frame_cont = in_sync_beat && (state_q == ST_RECV) && ig_en_s1;
+  wire frame_start = data_beat && (state_q == ST_IDLE) && ig_en_s1;
+  wire frame_cont = data_beat && (state_q == ST_RECV) && ig_en_s1;
   wire take = frame_start || frame_cont;
   wire abort_now = (state_q == ST_RECV) && !ig_en_s1;
   wire over = take && ((beat_bytes_ext > room_now) || ((beat_bytes_ext == room_now) && !ig_last_s1));
@@ -221,9 +260,9 @@ module kp_ingress_port (
   wire abort_defer = (abort_now && (queued_q == 2'd2) && queue_full) || overflow_abort;
   wire abort_pend_write = abort_pend_q && !queue_full;
 
-  wire skip_start = in_sync_beat && (state_q == ST_IDLE) && !ig_en_s1 && !ig_last_s1;
-  wire skip_end = in_sync_beat && (state_q == ST_SKIP) && ig_last_s1;
-  wire skip_beat_en = in_sync_beat && (state_q == ST_SKIP) && ig_en_s1;
+  wire skip_start = data_beat && (state_q == ST_IDLE) && !ig_en_s1 && !ig_last_s1;
+  wire skip_end = data_beat && (state_q == ST_SKIP) && ig_last_s1;
+  wire skip_beat_en = data_beat && (state_q == ST_SKIP) && ig_en_s1;
   wire skip_count = skip_end && skip_count_q && (skip_en_q || ig_en_s1);
 
   // a KP1 cell is one beat, so the segment is not used there
@@ -243,8 +282,8 @@ module kp_ingress_port (
   always @(*) begin
     port_ev = {KP_IG_EV_W{1'b0}};
     port_ev[KP_PS_RX_FRAMES] = frame_start;
-    port_ev[KP_PS_DROP_RUNT] = runt;
-    port_ev[KP_PS_DROP_FCS] = fcs_err;
+    port_ev[KP_PS_DROP_RUNT] = runt || ctrl_runt;
+    port_ev[KP_PS_DROP_FCS] = fcs_err || ctrl_fcs;
     port_ev[KP_PS_DROP_OVERSIZE] = cut;
     port_ev[KP_PS_DISCARD_SYNC] = tail_count || skip_count;
     port_ev[KP_IG_EV_OVERFLOW] = overflow;
@@ -418,7 +457,7 @@ module kp_ingress_port (
 
   assign slot_ready = head_valid_q;
   assign {slot_first, slot_last, slot_bytes, slot_err, slot_data} = entry_out;
-  assign port_busy = ig_valid_s1 || !sync_q || (state_q == ST_RECV) || (count_q != {QUEUE_PTR_W{1'b0}})
+  assign port_busy = ig_valid_s1 || !sync_q || (state_q == ST_RECV) || ctrl_open || (count_q != {QUEUE_PTR_W{1'b0}})
                    || head_valid_q || abort_pend_q;
 
 endmodule

@@ -20,6 +20,7 @@ EV_COUNT = len(EV_NAMES)
 LINE_RATE_GBPS = 25
 CLOCK_MHZ = 333
 WIRE_OVERHEAD = 20
+PAUSE_EVENT_W = 136
 
 
 def frame_bytes(rng, length):
@@ -88,6 +89,7 @@ class Frame:
     gap_after: int = 0
     beat_gap_rate: float = 0.0
     accepted: list = field(default_factory=list)
+    done_cycle: int = None
 
 
 class Mac:
@@ -110,13 +112,14 @@ class Mac:
     def idle(self):
         return self.current is None and not self.queue and self.gap == 0 and not self.driving
 
-    def after_edge(self, accepted, port_en):
+    def after_edge(self, accepted, port_en, cycle=None):
         """Called with the result of the last edge; decides the next beat."""
         if self.driving and accepted:
             frame = self.current
             frame.accepted.append((self.offset, self.beat_size, port_en))
             self.offset += self.beat_size
             if self.offset >= len(frame.data):
+                frame.done_cycle = cycle
                 self.done.append(frame)
                 self.gap = frame.gap_after
                 self.current = None
@@ -160,10 +163,13 @@ class IngressBench:
         self.watchdog = watchdog
         self.port_en = 0
         self.max_frame = [9216] * self.num_ports
+        self.mac_addr = [0] * self.num_ports
         self.hold = 0
         self.bus_cycles = []
         self.in_reset = True
         self.tready_log = []
+        # (cycle, kind, pause record) of the control frame outcomes and of the runt and FCS events
+        self.ctrl_log = {p: [] for p in range(self.num_ports)}
 
     async def start(self, port_en=0, reset_cycles=3):
         dut = self.dut
@@ -190,6 +196,7 @@ class IngressBench:
         dut = self.dut
         dut.cs_port_en.value = self.port_en
         dut.cs_max_frame.value = sum(v << (14 * p) for p, v in enumerate(self.max_frame))
+        dut.cs_mac_addr.value = sum(v << (48 * p) for p, v in enumerate(self.mac_addr))
         dut.cs_rx_hold.value = self.hold
 
     def drive(self):
@@ -228,12 +235,34 @@ class IngressBench:
                         self.events[port][k] += 1
                         if k == EV_OVERFLOW and self.first_overflow is None:
                             self.first_overflow = self.cycle
+            self.record_ctrl(ev)
             accepted = tvalid & tready
             enabled = int(dut.cs_port_en.value)
             await FallingEdge(dut.clk)
             for mac in self.macs:
-                mac.after_edge((accepted >> mac.port) & 1, (enabled >> mac.port) & 1)
+                mac.after_edge((accepted >> mac.port) & 1, (enabled >> mac.port) & 1, self.cycle)
             self.drive()
+
+    def record_ctrl(self, ev):
+        dut = self.dut
+        ctrl_ev = int(dut.ig_ctrl_ev.value)
+        pause_valid = int(dut.ig_pause_valid.value)
+        if not (ctrl_ev or pause_valid or ev):
+            return
+        pause_event = int(dut.ig_pause_event.value)
+        for port in range(self.num_ports):
+            log = self.ctrl_log[port]
+            if (ev >> (port * self.ev_width + EV_RUNT)) & 1:
+                log.append((self.cycle, "runt", None))
+            if (ev >> (port * self.ev_width + EV_FCS)) & 1:
+                log.append((self.cycle, "fcs", None))
+            if (ctrl_ev >> port) & 1:
+                log.append((self.cycle, "discard", None))
+            if (pause_valid >> port) & 1:
+                record = (pause_event >> (port * PAUSE_EVENT_W)) & ((1 << PAUSE_EVENT_W) - 1)
+                enables = record & 0xFF
+                times = tuple((record >> (8 + 16 * prio)) & 0xFFFF for prio in range(8))
+                log.append((self.cycle, "pause", (enables, times)))
 
     def record_cell(self):
         dut = self.dut

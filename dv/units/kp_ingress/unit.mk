@@ -53,3 +53,15 @@ ingress_kp4_queue.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/
 ingress_kp4_queue.MODULE := test_kp_ingress_queue
 ingress_kp4_queue.PARAMS := NUM_PORTS=4 MAC_W=128
 ingress_kp4_queue.DEFINES := KP_CHK_ALLOW_OVERLOAD
+
+# MAC control frames taken off the receive stream and turned into pause events
+TESTS += ingress_kp1_ctrl ingress_kp4_ctrl
+ingress_kp1_ctrl.TOP := kp_ingress_tb
+ingress_kp1_ctrl.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
+ingress_kp1_ctrl.MODULE := test_kp_ingress_ctrl
+ingress_kp1_ctrl.PARAMS := NUM_PORTS=1 MAC_W=512
+
+ingress_kp4_ctrl.TOP := kp_ingress_tb
+ingress_kp4_ctrl.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
+ingress_kp4_ctrl.MODULE := test_kp_ingress_ctrl
+ingress_kp4_ctrl.PARAMS := NUM_PORTS=4 MAC_W=128
