@@ -34,3 +34,4 @@ dv/checkers/kp_csr_power_chk.sv
 dv/checkers/kp_buf_fifo_chk.sv
 dv/checkers/kp_cg_gate_chk.sv
 dv/checkers/kp_scan_watch.sv
+dv/checkers/kp_ingress_ctrl_chk.sv

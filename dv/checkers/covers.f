@@ -5,3 +5,4 @@ dv/checkers/kp_qpctx_cov.sv
 dv/checkers/kp_ecn_rewrite_cov.sv
 dv/checkers/kp_pfc_port_cov.sv
 dv/checkers/kp_top_cov.sv
+dv/checkers/kp_ingress_ctrl_cov.sv

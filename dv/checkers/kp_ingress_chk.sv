@@ -12,7 +12,11 @@ module kp_ingress_chk #(
     input logic [            6:0] ig_cell_bytes,
     input logic [            2:0] ig_cell_err,
     input logic [  NUM_PORTS-1:0] ig_busy,
-    input logic [NUM_PORTS*6-1:0] ig_ev
+    input logic [NUM_PORTS*6-1:0] ig_ev,
+    input logic [  NUM_PORTS-1:0] ig_ctrl_ev,
+    input logic [  NUM_PORTS-1:0] ig_pause_valid,
+    input logic [  NUM_PORTS-1:0] port_ctrl_ev,
+    input logic [  NUM_PORTS-1:0] port_pause
 );
 
   localparam int CELL_BYTES = 64;
@@ -69,6 +73,27 @@ module kp_ingress_chk #(
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_one_drop :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) $onehot0(ig_ev[p*6+1+:5]));
+
+    // a control frame ends in one outcome, and never in the cycle of a data frame's drop
+    a_one_outcome :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        $onehot0({ig_pause_valid[p], ig_ctrl_ev[p], ig_ev[p*6+1+:5]}));
+
+    // one registered pulse for each acted-on or consumed frame, in the cycle after its last beat
+    a_pause_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        ig_pause_valid[p] == $past(port_pause[p]));
+
+    a_ctrl_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        ig_ctrl_ev[p] == $past(port_ctrl_ev[p]));
+
+    // a KP4 control frame is at least four beats, so its pause pulses are four cycles apart
+    if (NUM_PORTS > 1) begin : g_spaced
+      a_pause_spaced :
+      assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+          ig_pause_valid[p] |=> !ig_pause_valid[p] [* 3]);
+    end
   end
 
 endmodule
@@ -87,5 +112,9 @@ bind kp_ingress kp_ingress_chk #(
     .ig_cell_bytes(ig_cell_bytes),
     .ig_cell_err  (ig_cell_err),
     .ig_busy      (ig_busy),
-    .ig_ev        (ig_ev)
+    .ig_ev        (ig_ev),
+    .ig_ctrl_ev   (ig_ctrl_ev),
+    .ig_pause_valid(ig_pause_valid),
+    .port_ctrl_ev (port_ctrl_ev),
+    .port_pause   (port_pause)
 );

@@ -25,7 +25,9 @@ module kp_ingress_port_chk #(
     input logic             slot_ready,
     input logic             port_busy,
     input logic             frame_start,
-    input logic             abort_now
+    input logic             abort_now,
+    input logic             ctrl_beat,
+    input logic             ctrl_open
 );
 
   // the queue never overflows at the rated load; an overload test turns this check off
@@ -80,6 +82,13 @@ module kp_ingress_port_chk #(
   a_take_in_sync :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) take |-> sync_q);
 
+  // a control frame leaves no cell and holds the port's clock while it is open
+  a_ctrl_no_cell :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) ctrl_beat |-> !take && !close_ok);
+
+  a_busy_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) ctrl_open |-> port_busy);
+
   a_no_start_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) !(frame_start && abort_now));
 
@@ -112,5 +121,7 @@ bind kp_ingress_port kp_ingress_port_chk #(
     .slot_ready    (slot_ready),
     .port_busy     (port_busy),
     .frame_start   (frame_start),
-    .abort_now     (abort_now)
+    .abort_now     (abort_now),
+    .ctrl_beat     (ctrl_beat),
+    .ctrl_open     (ctrl_open)
 );
