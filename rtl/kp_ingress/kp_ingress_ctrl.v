@@ -4,6 +4,7 @@ module kp_ingress_ctrl (
     scan_en,
     beat_valid,
     frame_idle,
+    beat_ctrl,
     beat_data,
     beat_bytes,
     beat_last,
@@ -35,8 +36,6 @@ module kp_ingress_ctrl (
   localparam [COUNT_W-1:0] FRAME_EXACT = KP_MIN_FRAME[COUNT_W-1:0];
 
   // header fields
-  localparam [BEAT_BYTES_W-1:0] HEAD_BYTES = 14;
-  localparam [15:0] CTRL_TYPE = 16'h8808;
   localparam [15:0] PFC_OPCODE = 16'h0101;
   localparam [47:0] PFC_GROUP = 48'h0180_C200_0001;
 
@@ -52,6 +51,7 @@ module kp_ingress_ctrl (
   input wire scan_en;
   input wire beat_valid;
   input wire frame_idle;
+  input wire beat_ctrl;
   // only the first 34 bytes of a beat carry fields
   // verilator lint_off UNUSEDSIGNAL
   input wire [MAC_W-1:0] beat_data;
@@ -73,7 +73,6 @@ module kp_ingress_ctrl (
   reg header_q;
 
   // first beat
-  wire [15:0] beat_type = {beat_data[12*8+:8], beat_data[13*8+:8]};
   wire [15:0] beat_opcode = {beat_data[14*8+:8], beat_data[15*8+:8]};
   wire [47:0] beat_dest = {
     beat_data[0*8+:8],
@@ -86,7 +85,7 @@ module kp_ingress_ctrl (
   wire dest_match = (beat_dest == PFC_GROUP) || (beat_dest == mac_addr);
   wire header_match = dest_match && (beat_opcode == PFC_OPCODE);
 
-  wire ctrl_first = beat_valid && frame_idle && !open_q && (beat_bytes >= HEAD_BYTES) && (beat_type == CTRL_TYPE);
+  wire ctrl_first = beat_valid && frame_idle && !open_q && beat_ctrl;
   assign ctrl_beat = ctrl_first || (beat_valid && open_q);
   assign ctrl_open = open_q;
 

@@ -64,6 +64,10 @@ module kp_ingress_port (
   localparam [KP_LEN_W-1:0] FRAME_CAP = ((1 << KP_PKT_CELLS_W) - 1) * KP_CELL_BYTES;
   localparam [KP_CELL_BYTES_W-1:0] CELL_MIN = KP_MIN_FRAME;
 
+  // MAC control frame type, bytes 12 and 13 in a first beat of at least 14 bytes
+  localparam CTRL_HEAD_BYTES = 14;
+  localparam [15:0] CTRL_TYPE = 16'h8808;
+
   input wire clk;
   input wire rst_n;
   input wire scan_en;
@@ -97,6 +101,7 @@ module kp_ingress_port (
   reg ig_last_s1;
   reg ig_user_s1;
   reg ig_en_s1;
+  reg ig_ctrl_s1;
 
   // keep is contiguous from byte 0, so the byte count is the highest set lane plus one
   reg [BEAT_BYTES_W-1:0] beat_bytes;
@@ -111,6 +116,10 @@ module kp_ingress_port (
     end
   end
 
+  // the type compare sits ahead of the input register to keep it off the frame path
+  wire [15:0] beat_type = {beat_data[12*8+:8], beat_data[13*8+:8]};
+  wire beat_ctrl = beat_keep[CTRL_HEAD_BYTES-1] && (beat_type == CTRL_TYPE);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ig_valid_s1 <= 1'b0;
@@ -119,6 +128,7 @@ module kp_ingress_port (
       ig_last_s1 <= 1'b0;
       ig_user_s1 <= 1'b0;
       ig_en_s1 <= 1'b0;
+      ig_ctrl_s1 <= 1'b0;
     end else begin
       ig_valid_s1 <= beat_valid;
       ig_offer_s1 <= beat_offer;
@@ -126,6 +136,7 @@ module kp_ingress_port (
       ig_last_s1 <= beat_last;
       ig_user_s1 <= beat_user;
       ig_en_s1 <= port_en;
+      ig_ctrl_s1 <= beat_ctrl;
     end
   end
 
@@ -205,6 +216,7 @@ module kp_ingress_port (
       .scan_en(scan_en),
       .beat_valid(in_sync_beat),
       .frame_idle(frame_idle),
+      .beat_ctrl(ig_ctrl_s1),
       .beat_data(ig_data_s1),
       .beat_bytes(ig_bytes_s1),
       .beat_last(ig_last_s1),
