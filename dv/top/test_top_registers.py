@@ -18,6 +18,39 @@ DEQUEUE_AHEAD = 2
 # STATUS holds QP_INIT_DONE, Q_STOPPED, BANK_AWAKE and BANK_LIVE
 STATUS_FIELDS = 0x00FFFF03
 
+# pause reception registers of a port block
+P_PFC_RX_EN = 0x040
+P_PFC_RX_RATE = 0x044
+P_PFC_RX_LIMIT = 0x048
+P_PFC_RX_PAUSE = 0x04C
+P_PFC_RX_STUCK = 0x050
+PFC_RX_RATE_RESET = {1: 76800, 4: 19200}
+PFC_RX_WRITE_MASKS = {P_PFC_RX_EN: 0xFF, P_PFC_RX_RATE: 0x1FFFF, P_PFC_RX_LIMIT: 0xFFFF}
+# port counters 18 to 27 (PFC_RX_FRAMES, CTRL_DISCARD and PFC_RX_XOFF of each priority)
+PFC_RX_FIRST_STAT = 18
+PORT_STAT_SLOTS = 28
+INT_ENABLE_MASK = 0x7F
+INT_PFC_RX_STUCK = 6
+
+
+def pfc_rx_stat(port, index):
+    return regs.PSTAT_BASE + regs.PSTAT_STRIDE * port + 8 * index
+
+
+def pfc_rx_reset_values(num_ports):
+    """Reset value of the pause reception registers and counters, by address."""
+    values = {}
+    for port in range(num_ports):
+        values[regs.port_reg(port, P_PFC_RX_EN)] = 0
+        values[regs.port_reg(port, P_PFC_RX_RATE)] = PFC_RX_RATE_RESET[num_ports]
+        values[regs.port_reg(port, P_PFC_RX_LIMIT)] = 0
+        values[regs.port_reg(port, P_PFC_RX_PAUSE)] = 0
+        values[regs.port_reg(port, P_PFC_RX_STUCK)] = 0
+        for index in range(PFC_RX_FIRST_STAT, PORT_STAT_SLOTS):
+            values[pfc_rx_stat(port, index)] = 0
+            values[pfc_rx_stat(port, index) + 4] = 0
+    return values
+
 
 def overrun_addrs(num_ports):
     """The global DROP_OVERRUN and that of every port."""
@@ -27,10 +60,13 @@ def overrun_addrs(num_ports):
 def field_masks(num_ports):
     """Writable bits of every RW register, by address."""
     masks = dict(regs.WRITE_MASKS)
+    masks[regs.INT_ENABLE] = INT_ENABLE_MASK
     for prio in range(8):
         masks[regs.DRR_QUANTUM + 4 * prio] = 0xFFFF
     for port in range(num_ports):
         for offset, mask in regs.PORT_WRITE_MASKS.items():
+            masks[regs.port_reg(port, offset)] = mask
+        for offset, mask in PFC_RX_WRITE_MASKS.items():
             masks[regs.port_reg(port, offset)] = mask
         for k in range(8):
             masks[regs.port_reg(port, regs.P_DSCP_MAP + 4 * k)] = 0xFFFFFF
@@ -47,14 +83,15 @@ def unmapped(num_ports):
         base = regs.port_reg(port, 0)
         if port >= num_ports:
             addrs += [base, base + regs.P_MAX_FRAME, base + regs.Q_BASE, base + 0x3FC,
-                      regs.PSTAT_BASE + regs.PSTAT_STRIDE * port]
+                      base + P_PFC_RX_EN, base + P_PFC_RX_STUCK,
+                      regs.PSTAT_BASE + regs.PSTAT_STRIDE * port, pfc_rx_stat(port, PFC_RX_FIRST_STAT)]
             continue
-        addrs += [base + 0x040, base + 0x0FC]
+        addrs += [base + 0x054, base + 0x058, base + 0x080, base + 0x0FC]
         for prio in range(8):
             addrs.append(regs.queue_reg(port, prio, 0x1C))
         addrs += [base + 0x200, base + 0x3FC]
-        addrs += [regs.PSTAT_BASE + regs.PSTAT_STRIDE * port + 8 * len(regs.PORT_STATS),
-                  regs.PSTAT_BASE + regs.PSTAT_STRIDE * port + 0xFC]
+        addrs += [pfc_rx_stat(port, PORT_STAT_SLOTS), pfc_rx_stat(port, PORT_STAT_SLOTS) + 4,
+                  pfc_rx_stat(port, 31), regs.PSTAT_BASE + regs.PSTAT_STRIDE * port + 0xFC]
     addrs += [regs.GSTAT_BASE + 8 * len(regs.GLOBAL_STATS), regs.GSTAT_BASE + 0xFC, 0x2800, 0x2FFC]
     addrs += [regs.DSTAT_BASE + 0x20 * 8 * num_ports, 0x3FFC, 0x4000, 0x8000, 0xFFFC]
     return addrs
@@ -65,6 +102,9 @@ def counter_addrs(num_ports):
     for port in range(num_ports):
         for name in regs.PORT_STATS:
             addrs.append(regs.port_stat(port, name))
+        for index in range(PFC_RX_FIRST_STAT, PORT_STAT_SLOTS):
+            if pfc_rx_stat(port, index) not in addrs:
+                addrs.append(pfc_rx_stat(port, index))
     for name in regs.GLOBAL_STATS:
         addrs.append(regs.global_stat(name))
     for qid in range(8 * num_ports):
@@ -85,6 +125,7 @@ async def register_table(dut):
 
         # reset values; DROP_OVERRUN has a test of its own
         reset = regs.reset_values(ports)
+        reset.update(pfc_rx_reset_values(ports))
         for addr in overrun_addrs(ports):
             reset.pop(addr)
             reset.pop(addr + 4)
@@ -111,7 +152,8 @@ async def register_table(dut):
 
         # read-only registers and every counter word ignore writes with OKAY
         counters = [addr for addr in counter_addrs(ports) if addr not in overrun_addrs(ports)]
-        for addr in list(READ_ONLY) + [word for addr in counters for word in (addr, addr + 4)]:
+        pause = [regs.port_reg(port, P_PFC_RX_PAUSE) for port in range(ports)]
+        for addr in list(READ_ONLY) + pause + [word for addr in counters for word in (addr, addr + 4)]:
             before = await env.read(addr)
             resp = await env.write_resp(addr, 0x5A5A5A5A)
             after = await env.read(addr)
@@ -148,6 +190,25 @@ async def register_table(dut):
                     env.error(f"0x{addr:04x} after writing 0x{pattern:08x}: reads 0x{seen:08x}, "
                               f"fields give 0x{want:08x}")
             await env.write(addr, reset.get(addr, 0), model=False)
+
+        # PFC_RX_RATE stores a written 0 as 1, PFC_RX_STUCK clears on ones and holds no bit without a pause
+        for port in range(ports):
+            addr = regs.port_reg(port, P_PFC_RX_RATE)
+            for value, stored in ((0, 1), (1, 1), (2, 2), (0x20000, 1), (0xFFFE0000, 1), (0x1FFFF, 0x1FFFF),
+                                  (0xFFFFFFFF, 0x1FFFF)):
+                resp = await env.write_resp(addr, value)
+                seen = await env.read(addr)
+                if resp != RESP_OKAY or seen != stored:
+                    env.error(f"port {port}: PFC_RX_RATE written 0x{value:08x} reads 0x{seen:08x} (response {resp}), "
+                              f"0x{stored:05x} expected")
+            await env.write(addr, PFC_RX_RATE_RESET[ports], model=False)
+            addr = regs.port_reg(port, P_PFC_RX_STUCK)
+            for value in (0xFFFFFFFF, 0xFF, 0):
+                resp = await env.write_resp(addr, value)
+                seen = await env.read(addr)
+                if resp != RESP_OKAY or seen:
+                    env.error(f"port {port}: PFC_RX_STUCK written 0x{value:08x} with no pause reads 0x{seen:08x} "
+                              f"(response {resp})")
 
         # PORT_EN of every port, written with no traffic on the MAC
         for port in range(ports):

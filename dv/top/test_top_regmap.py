@@ -4,9 +4,29 @@ from cocotb.triggers import ClockCycles
 from kpenv import RESP_OKAY, RESP_SLVERR, KpEnv, packets, regs, watchdog
 
 QPN = 0x000E01
-UNMAPPED = [0x003C, 0x007C, 0x0080, 0x0FFC, 0x1040, 0x10FC, 0x111C, 0x1200, 0x1400, 0x1800, 0x2090, 0x2100,
-            0x2450, 0x24FC, 0x3100, 0x4000, 0x8000, 0xFFFC]
-READ_ONLY = [regs.ID, regs.STATUS, regs.TIME_US, regs.BUF_USED, regs.CHARGED]
+UNMAPPED = [0x003C, 0x007C, 0x0080, 0x0FFC, 0x1054, 0x10FC, 0x111C, 0x1200, 0x1400, 0x1440, 0x1800, 0x20E0, 0x20FC,
+            0x2100, 0x2190, 0x2450, 0x24FC, 0x3100, 0x4000, 0x8000, 0xFFFC]
+
+# pause reception registers of port 0, with their fields and reset values in KP1
+PFC_RX_EN = 0x1040
+PFC_RX_RATE = 0x1044
+PFC_RX_LIMIT = 0x1048
+PFC_RX_PAUSE = 0x104C
+PFC_RX_STUCK = 0x1050
+PFC_RX_MASKS = {PFC_RX_EN: 0xFF, PFC_RX_RATE: 0x1FFFF, PFC_RX_LIMIT: 0xFFFF}
+PFC_RX_RESET = {PFC_RX_EN: 0, PFC_RX_RATE: 76800, PFC_RX_LIMIT: 0, PFC_RX_PAUSE: 0, PFC_RX_STUCK: 0}
+# port 0 counters 18 to 27, PFC_RX_FRAMES first
+PFC_RX_COUNTERS = [0x2000 + 8 * index for index in range(18, 28)]
+READ_ONLY = [regs.ID, regs.STATUS, regs.TIME_US, regs.BUF_USED, regs.CHARGED, PFC_RX_PAUSE]
+
+
+def reset_table():
+    values = regs.reset_values(1)
+    values.update(PFC_RX_RESET)
+    for addr in PFC_RX_COUNTERS:
+        values[addr] = 0
+        values[addr + 4] = 0
+    return values
 
 
 @cocotb.test()
@@ -19,7 +39,7 @@ async def register_map(dut):
         await env.wait_init()
 
         # reset values
-        for addr, value in sorted(regs.reset_values(1).items()):
+        for addr, value in sorted(reset_table().items()):
             seen = await env.read(addr)
             if seen != value:
                 env.error(f"reset value at 0x{addr:04x}: read 0x{seen:08x}, table 0x{value:08x}")
@@ -37,7 +57,7 @@ async def register_map(dut):
                 env.error(f"write to unmapped 0x{addr:04x}: response {resp}")
 
         # read-only registers ignore writes with OKAY
-        for addr in READ_ONLY + [regs.port_stat(0, "RX_FRAMES"), regs.global_stat("HOST_PKTS")]:
+        for addr in READ_ONLY + [regs.port_stat(0, "RX_FRAMES"), regs.global_stat("HOST_PKTS")] + PFC_RX_COUNTERS:
             before = await env.read(addr)
             resp = await env.write_resp(addr, 0x5A5A5A5A)
             after = await env.read(addr)
@@ -51,6 +71,8 @@ async def register_map(dut):
 
         # every writable field, then back to the reset value
         masks = dict(regs.WRITE_MASKS)
+        masks[regs.INT_ENABLE] = 0x7F
+        masks.update(PFC_RX_MASKS)
         for prio in range(8):
             masks[regs.DRR_QUANTUM + 4 * prio] = 0xFFFF
         for offset, mask in regs.PORT_WRITE_MASKS.items():
@@ -60,7 +82,7 @@ async def register_map(dut):
         for prio in range(8):
             for offset, mask in regs.QUEUE_WRITE_MASKS.items():
                 masks[regs.queue_reg(0, prio, offset)] = mask
-        reset = regs.reset_values(1)
+        reset = reset_table()
         for addr, mask in sorted(masks.items()):
             if addr == regs.CTRL:
                 continue
@@ -72,6 +94,18 @@ async def register_map(dut):
             if seen != mask:
                 env.error(f"0x{addr:04x} after writing ones: 0x{seen:08x}, fields 0x{mask:08x}")
             await env.write(addr, reset[addr], model=False)
+
+        # a written 0 of PFC_RX_RATE reads 1, and PFC_RX_STUCK reads 0 after ones with no pause
+        for value, stored in ((0, 1), (3, 3), (0, 1)):
+            await env.write(PFC_RX_RATE, value, model=False)
+            seen = await env.read(PFC_RX_RATE)
+            if seen != stored:
+                env.error(f"PFC_RX_RATE written {value} reads {seen}, {stored} expected")
+        await env.write(PFC_RX_RATE, reset[PFC_RX_RATE], model=False)
+        resp = await env.write_resp(PFC_RX_STUCK, 0xFFFFFFFF)
+        seen = await env.read(PFC_RX_STUCK)
+        if resp != RESP_OKAY or seen:
+            env.error(f"PFC_RX_STUCK after a write of ones: response {resp}, reads 0x{seen:08x}")
 
         # byte strobes
         addr = regs.port_reg(0, regs.P_MAC_LO)
