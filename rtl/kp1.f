@@ -15,6 +15,7 @@ rtl/lib/kp_secded_correct.v
 rtl/lib/kp_secded_dec.v
 rtl/kp_ingress/kp_ingress_port.v
 rtl/kp_ingress/kp_ingress.v
+rtl/kp_ingress/kp_ingress_ctrl.v
 rtl/kp_parser/kp_parser_hdr.v
 rtl/kp_parser/kp_parser.v
 rtl/kp_icrc/kp_icrc_hdr.v
@@ -52,6 +53,8 @@ rtl/kp_sched/kp_sched.v
 rtl/kp_pfc/kp_pfc.v
 rtl/kp_pfc/kp_pfc_port.v
 rtl/kp_pfc/kp_pfc_tx.v
+rtl/kp_pfc_rx/kp_pfc_rx_port.v
+rtl/kp_pfc_rx/kp_pfc_rx.v
 rtl/kp_csr_pm/kp_csr_pm.v
 rtl/kp_csr_pm/kp_csr_axil.v
 rtl/kp_csr_pm/kp_csr_decode.v

@@ -15,6 +15,7 @@ module kp_top (
   pfc_tvalid,
   pfc_tready,
   pfc_tlast,
+  tx_pause,
   host_tdata,
   host_tkeep,
   host_tvalid,
@@ -84,6 +85,9 @@ module kp_top (
   input wire [NUM_PORTS-1:0] pfc_tready;
   output wire [NUM_PORTS-1:0] pfc_tlast;
 
+  // transmit pause
+  output wire [NUM_PORTS*KP_PRIOS-1:0] tx_pause;
+
   // host packets
   output wire [KP_HOST_W-1:0] host_tdata;
   output wire [KP_HOST_KEEP_W-1:0] host_tkeep;
@@ -143,6 +147,14 @@ module kp_top (
   wire [2:0] ig_cell_err;
   wire [NUM_PORTS-1:0] ig_busy;
   wire [NUM_PORTS*KP_IG_EV_W-1:0] ig_ev;
+
+  // pause reception
+  wire [NUM_PORTS-1:0] ig_pause_valid;
+  wire [NUM_PORTS*KP_PE_W-1:0] ig_pause_event;
+  wire [NUM_PORTS-1:0] ig_ctrl_ev;
+  wire [NQ-1:0] pr_ev_xoff;
+  wire [NQ-1:0] pr_stuck;
+  wire [NUM_PORTS-1:0] pr_busy;
 
   // header events and verdicts
   wire pa_he_valid;
@@ -276,6 +288,9 @@ module kp_top (
   wire cs_sleep_en;
   wire [KP_PRIOS-1:0] cs_strict_mask;
   wire [KP_PRIOS*16-1:0] cs_drr_quantum;
+  wire [NQ-1:0] cs_pfc_rx_en;
+  wire [NUM_PORTS*KP_PFC_RX_RATE_W-1:0] cs_pfc_rx_rate;
+  wire [NUM_PORTS*KP_PFC_RX_LIMIT_W-1:0] cs_pfc_rx_limit;
   wire cs_tick;
   wire [KP_TIME_W-1:0] cs_now_us;
   wire cs_rx_hold;
@@ -307,6 +322,7 @@ module kp_top (
     .mac_rx_tuser(mac_rx_tuser),
     .cs_port_en(cs_port_en),
     .cs_max_frame(cs_max_frame),
+    .cs_mac_addr(cs_mac_addr),
     .cs_rx_hold(cs_rx_hold),
     .cs_rx_clk_en(cs_rx_clk_en),
     .ig_cell_valid(ig_cell_valid),
@@ -317,7 +333,10 @@ module kp_top (
     .ig_cell_bytes(ig_cell_bytes),
     .ig_cell_err(ig_cell_err),
     .ig_busy(ig_busy),
-    .ig_ev(ig_ev)
+    .ig_ev(ig_ev),
+    .ig_ctrl_ev(ig_ctrl_ev),
+    .ig_pause_valid(ig_pause_valid),
+    .ig_pause_event(ig_pause_event)
   );
 
   kp_parser #(
@@ -615,6 +634,24 @@ module kp_top (
     .pf_busy(pf_busy)
   );
 
+  kp_pfc_rx #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_pfc_rx (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .scan_en(scan_en),
+    .ig_pause_valid(ig_pause_valid),
+    .ig_pause_event(ig_pause_event),
+    .cs_pfc_rx_en(cs_pfc_rx_en),
+    .cs_pfc_rx_rate(cs_pfc_rx_rate),
+    .cs_pfc_rx_limit(cs_pfc_rx_limit),
+    .cs_tick(cs_tick),
+    .tx_pause(tx_pause),
+    .pr_ev_xoff(pr_ev_xoff),
+    .pr_stuck(pr_stuck),
+    .pr_busy(pr_busy)
+  );
+
   kp_csr_pm #(
     .NUM_PORTS(NUM_PORTS)
   ) u_csr_pm (
@@ -663,6 +700,11 @@ module kp_top (
     .bf_ev_ecc_uncorr(bf_ev_ecc_uncorr),
     .bf_wr_nofree(bf_wr_nofree),
     .lk_int_parity(lk_int_parity),
+    .ig_pause_valid(ig_pause_valid),
+    .ig_ctrl_ev(ig_ctrl_ev),
+    .pr_ev_xoff(pr_ev_xoff),
+    .pr_stuck(pr_stuck),
+    .pr_pause(tx_pause),
     .ig_busy(ig_busy),
     .pa_busy(pa_busy),
     .ic_busy(ic_busy),
@@ -671,6 +713,7 @@ module kp_top (
     .lk_busy(lk_busy),
     .sc_busy(sc_busy),
     .pf_busy(pf_busy),
+    .pr_busy(pr_busy),
     .lk_used_cells(lk_used_cells),
     .ad_charged(ad_charged),
     .bf_bank_awake(bf_bank_awake),
@@ -712,6 +755,9 @@ module kp_top (
     .cs_sleep_en(cs_sleep_en),
     .cs_strict_mask(cs_strict_mask),
     .cs_drr_quantum(cs_drr_quantum),
+    .cs_pfc_rx_en(cs_pfc_rx_en),
+    .cs_pfc_rx_rate(cs_pfc_rx_rate),
+    .cs_pfc_rx_limit(cs_pfc_rx_limit),
     .cs_tick(cs_tick),
     .cs_now_us(cs_now_us),
     .cs_rx_hold(cs_rx_hold),
