@@ -142,11 +142,11 @@ class KpEnv:
             await RisingEdge(self.dut.clk)
             self.cycle += 1
             if self.first_edge_ps is None:
-                self.first_edge_ps = get_sim_time("ps")
+                self.first_edge_ps = round(get_sim_time("ps"))
 
     def edge_index(self, time_ps=None):
         """Number of the last rising edge of clk at or before time_ps (now by default), as self.cycle counts."""
-        time_ps = get_sim_time("ps") if time_ps is None else time_ps
+        time_ps = round(get_sim_time("ps") if time_ps is None else time_ps)
         if self.first_edge_ps is None or time_ps < self.first_edge_ps:
             return 0
         return (time_ps - self.first_edge_ps) // (CLK_NS * 1000) + 1

@@ -203,14 +203,14 @@ class NicTransmit:
             if boundary is not None:
                 # half a cycle after the edge that sets the value of the boundary cycle
                 target = env.edge_time(boundary - 1) + HALF_CYCLE_PS
-                triggers.append(Timer(max(target - get_sim_time("ps"), 1), "ps"))
+                triggers.append(Timer(max(target - round(get_sim_time("ps")), 1), "ps"))
             await First(*triggers)
             self.wake.clear()
             edge = env.edge_index()
             new = self._read()
             if new != self.value:
                 self._changed(new, edge)
-            elif get_sim_time("ps") != env.edge_time(edge):
+            elif round(get_sim_time("ps")) != env.edge_time(edge):
                 self.check_until(edge + 1)
             else:
                 # at an edge the value it sets may not be readable yet

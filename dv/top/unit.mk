@@ -219,3 +219,17 @@ top_kp4_burst_over.SOURCES := rtl/kp4.f
 top_kp4_burst_over.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_burst_over.DEFINES := KP_CHK_ALLOW_OVERLOAD
 top_kp4_burst_over.MODULE := test_top_kp4_burst_over
+
+# pause timers against their bounds for every frame class, on both builds, on Verilator only because the MAC
+# driver steps every cycle in Python; the 0xFFFF pause runs as a part of its own
+TESTS += top_pfc_rx top_kp4_pfc_rx
+top_pfc_rx.TOP := kp_top
+top_pfc_rx.SOURCES := rtl/kp1.f
+top_pfc_rx.PARAMS := NUM_PORTS=1 MAC_W=512
+top_pfc_rx.MODULE := test_top_pfc_rx
+top_pfc_rx.PARTS := time_max
+top_kp4_pfc_rx.TOP := kp_top
+top_kp4_pfc_rx.SOURCES := rtl/kp4.f
+top_kp4_pfc_rx.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_pfc_rx.MODULE := test_top_pfc_rx
+top_kp4_pfc_rx.PARTS := time_max

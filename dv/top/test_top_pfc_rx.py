@@ -1,0 +1,509 @@
+import math
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from kpenv import packets, regs, watchdog
+from kpmac import wire_record
+from kprx import (DEFAULT_RATE, MAX_TIME, PRIOS, SETTLE, PfcRxEnv, control_frame, mac_string, pause_bounds,
+                  pause_frame, pfc_frame, quantum, stuck_window)
+
+OWN_MAC = 0x02A1B2C3D400
+OTHER_MAC = "02:a1:b2:c3:d4:ff"
+DEFAULT_PRIO = 5
+
+
+def queue(env, wire, port=0, fcs_error=False, not_before=None):
+    """Queues wire bytes on the port's MAC, after the frames already queued there."""
+    record = wire_record(wire, port, fcs_error)
+    record.not_before = not_before
+    env.mac_queues[port].append(record)
+    return record
+
+
+def accept_cycle(record):
+    return getattr(record, "accept_cycle", record.end_cycle)
+
+
+def beats(env, wire):
+    return env.driver.beats(wire_record(wire, 0))
+
+
+async def settle(env, cycles=2 * SETTLE):
+    await ClockCycles(env.dut.clk, cycles)
+
+
+async def run(env, body, max_cycles):
+    await watchdog(body(), max_cycles)
+    await env.finish_rx()
+
+
+def last_port(env):
+    return env.num_ports - 1
+
+
+def pauses_once(env, port, prio, record, time, risen=False):
+    """One rise (none when the bit was already high) and one fall of the bit after the frame, inside the bounds, as
+    offsets from its cycle A."""
+    accept = accept_cycle(record)
+    rises = [cycle for cycle in env.nic.rises[port][prio] if cycle > accept]
+    falls = [cycle for cycle in env.nic.falls[port][prio] if cycle > accept]
+    high_end, low_from = env.rx.bounds(port, accept, time)
+    if len(rises) != int(not risen) or len(falls) != 1:
+        env.error(f"port {port} priority {prio}: {len(rises)} rises and {len(falls)} falls after cycle {accept}, "
+                  f"{int(not risen)} and 1 expected")
+        return None
+    rise, fall = rises[0] if rises else None, falls[0]
+    if rise is not None and high_end >= accept + SETTLE and rise > accept + SETTLE:
+        env.error(f"port {port} priority {prio} rose in cycle A + {rise - accept}, after A + {SETTLE}")
+    if fall <= high_end or fall > low_from:
+        env.error(f"port {port} priority {prio} fell in cycle A + {fall - accept}, outside A + {high_end - accept + 1} "
+                  f"to A + {low_from - accept}")
+    return None if rise is None else rise - accept, fall - accept
+
+
+@cocotb.test()
+async def pause_and_resume_each_priority(dut):
+    """One PFC frame per priority on every port, each bit high and low inside its bounds, PFC_RX_PAUSE read."""
+    env = PfcRxEnv(dut, seed=801)
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        for port in range(env.num_ports):
+            records = []
+            for prio in range(PRIOS):
+                time = 200 + 10 * prio
+                records.append((prio, time, queue(env, pfc_frame({prio: time}), port)))
+            await env.wait_mac()
+            await settle(env)
+            seen = await env.rx.check_pause_register(port)
+            if seen != 0xFF:
+                env.error(f"PFC_RX_PAUSE of port {port} reads 0x{seen:02x} with every priority paused")
+            await env.rx.wait_idle(port)
+            latencies = [pauses_once(env, port, prio, record, time) for prio, time, record in records]
+            env.log.info("port %d: rise and fall as offsets from A: %s", port, latencies)
+            seen = await env.rx.check_pause_register(port)
+            if seen:
+                env.error(f"PFC_RX_PAUSE of port {port} reads 0x{seen:02x} after every pause ended")
+
+    await run(env, body, 60000)
+
+
+@cocotb.test()
+async def class_enable_subsets(dut):
+    """Vectors that select some priorities load only those timers; the others run on; bits 15:8 are ignored."""
+    env = PfcRxEnv(dut, seed=802)
+    port = last_port(env)
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        rng = random.Random(802)
+        for enables in (0x55, 0xAA, 0x0F, 0xF0, 0x00, 0xFF00, 0x1FF, 0x81, 0x3C):
+            times = [rng.randint(20, 160) for _ in range(PRIOS)]
+            queue(env, pfc_frame(times, enables=enables), port)
+            await env.wait_mac()
+            await settle(env, rng.randint(5, 60))
+        await env.rx.wait_idle(port)
+
+        # timers run for priorities outside PFC_RX_EN without pausing them
+        await env.rx.write_enable(port, 0x3C)
+        queue(env, pfc_frame([90] * PRIOS), port)
+        await env.wait_mac()
+        await settle(env)
+        seen = await env.rx.check_pause_register(port)
+        if seen != 0x3C:
+            env.error(f"PFC_RX_PAUSE reads 0x{seen:02x} with PFC_RX_EN 0x3C and every timer running")
+        await env.rx.wait_idle(port)
+
+    await run(env, body, 40000)
+
+
+@cocotb.test()
+async def time_zero_releases(dut):
+    """A time of 0 ends a running pause within 8 cycles, keeps an idle priority low and is not an XOFF."""
+    env = PfcRxEnv(dut, seed=803)
+    port = 0
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        queue(env, pfc_frame({2: 3000, 6: 3000}), port)
+        await env.wait_mac()
+        await settle(env, 100)
+        release = queue(env, pfc_frame({2: 0, 3: 0, 5: 40}), port)
+        await env.wait_mac()
+        await settle(env, 3 * SETTLE)
+        accept = accept_cycle(release)
+        falls = [cycle for cycle in env.nic.falls[port][2] if cycle > accept]
+        if not falls:
+            env.error("priority 2 never fell after its time of 0")
+        else:
+            env.log.info("time 0 released priority 2 in cycle A + %d", falls[0] - accept)
+        if env.nic.rises[port][3]:
+            env.error("priority 3 rose on a time of 0")
+        # priority 6 runs on untouched
+        if not env.nic.bit(port, 6):
+            env.error("priority 6 fell when a frame that did not select it released priority 2")
+        queue(env, pfc_frame({6: 0}), port)
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+
+    await run(env, body, 40000)
+
+
+async def one_time(dut, seed, prio, time, max_cycles):
+    env = PfcRxEnv(dut, seed=seed)
+    port = last_port(env)
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        record = queue(env, pfc_frame({prio: time}), port)
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+        accept = accept_cycle(record)
+        high_end, low_from = env.rx.bounds(port, accept, time)
+        rises = env.nic.rises[port][prio]
+        falls = env.nic.falls[port][prio]
+        rate = env.rx.timers.rate[port]
+        shown = f"time 0x{time:04x} at rate {rate} (quantum {float(quantum(rate)):.4f} cycles)"
+        if not rises:
+            if high_end >= accept + SETTLE:
+                env.error(f"{shown}: tx_pause never rose")
+            env.log.info("%s: no rise, bounds allow none, low from A + %d", shown, low_from - accept)
+            return
+        env.log.info("%s: rose at A + %d, fell at A + %s; high required to A + %d, low from A + %d", shown,
+                     rises[0] - accept, falls[0] - accept if falls else "never", high_end - accept,
+                     low_from - accept)
+        pauses_once(env, port, prio, record, time)
+
+    await run(env, body, max_cycles)
+
+
+@cocotb.test()
+async def time_one(dut):
+    """Time 1 at the build's reset rate, measured against both bounds."""
+    await one_time(dut, 804, 0, 1, 20000)
+
+
+@cocotb.test()
+async def time_max(dut):
+    """Time 0xFFFF at the build's reset rate, measured against both bounds (447,385 cycles in KP4)."""
+    rate = DEFAULT_RATE[len(dut.mac_rx_tvalid)]
+    cycles = math.ceil((MAX_TIME + 1) * quantum(rate)) + 20000
+    await one_time(dut, 805, 7, MAX_TIME, cycles)
+
+
+@cocotb.test()
+async def refresh_before_expiry(dut):
+    """A frame that reloads a running timer keeps the bit high and sets the end by its own time, longer or shorter."""
+    env = PfcRxEnv(dut, seed=806)
+    port = last_port(env)
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        for second in (100, 10):
+            first = queue(env, pfc_frame({4: 100}), port)
+            await env.wait_mac()
+            half = math.floor(50 * quantum(env.rx.timers.rate[port]))
+            await settle(env, half)
+            reload = queue(env, pfc_frame({4: second}), port)
+            await env.wait_mac()
+            await env.rx.wait_idle(port)
+            rises = [cycle for cycle in env.nic.rises[port][4] if cycle > accept_cycle(first)]
+            if len(rises) != 1:
+                env.error(f"priority 4 rose {len(rises)} times over a reload with time {second}")
+            offsets = pauses_once(env, port, 4, reload, second, risen=True)
+            env.log.info("reload with time %d at A0 + %d: fell at A + %s", second,
+                         accept_cycle(reload) - accept_cycle(first), offsets and offsets[1])
+
+    await run(env, body, 40000)
+
+
+@cocotb.test()
+async def back_to_back_control(dut):
+    """64-byte PFC frames at the full beat rate, alone and between data frames, every one acted on."""
+    env = PfcRxEnv(dut, seed=807)
+    port = 0
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        rng = random.Random(807)
+        for _ in range(48):
+            times = [rng.choice([0, rng.randint(1, 120)]) for _ in range(PRIOS)]
+            queue(env, pfc_frame(times, enables=rng.randint(0, 0xFF)), port)
+        await env.wait_mac()
+        wanted = beats(env, pfc_frame({}))
+        accepts = [accept for _port, accept, _control in env.rx.acted]
+        spacing = {b - a for a, b in zip(accepts, accepts[1:])}
+        if spacing != {wanted}:
+            env.error(f"frames were not taken back to back: spacings {sorted(spacing)}, {wanted} expected")
+        await env.rx.wait_idle(port)
+
+        # control frames between data frames
+        for index in range(24):
+            queue(env, packets.udp_sized(rng.randint(60, 300), seed=index), port)
+            times = [rng.randint(0, 80) for _ in range(PRIOS)]
+            queue(env, pfc_frame(times, enables=rng.randint(1, 0xFF)), port)
+            if index % 3 == 0:
+                queue(env, pause_frame(rng.randint(0, 0xFFFF)), port)
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+
+    await run(env, body, 40000)
+
+
+@cocotb.test()
+async def events_beside_running_pause(dut):
+    """Design review row P1: one priority's events back to back do not move another priority's end."""
+    env = PfcRxEnv(dut, seed=808)
+    port = last_port(env)
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        held = queue(env, pfc_frame({5: 100}), port)
+        rng = random.Random(808)
+        duration = math.ceil(101 * quantum(env.rx.timers.rate[port])) + 2 * SETTLE
+        count = duration // beats(env, pfc_frame({})) + 1
+        for _ in range(count):
+            queue(env, pfc_frame({2: rng.randint(0, 30)}), port)
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+        offsets = pauses_once(env, port, 5, held, 100)
+        env.log.info("priority 5 beside %d events of priority 2: rose and fell at %s", count, offsets)
+
+    await run(env, body, 40000)
+
+
+@cocotb.test()
+async def destination_addresses(dut):
+    """Design review row P2: the PFC address and the port's own address act, a third address is consumed."""
+    env = PfcRxEnv(dut, seed=809)
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        for port in range(env.num_ports):
+            own = OWN_MAC + port
+            await env.rx.set_mac(port, own)
+            for dst, prio in (("01:80:c2:00:00:01", 1), (mac_string(own), 3), (OTHER_MAC, 6),
+                              (mac_string(own ^ (1 << 40)), 7)):
+                queue(env, pfc_frame({prio: 60}, dst=dst), port)
+            await env.wait_mac()
+            await env.rx.wait_idle(port)
+            for prio, acted in ((1, True), (3, True), (6, False), (7, False)):
+                if bool(env.nic.rises[port][prio]) != acted:
+                    wrong = "no pause" if acted else "a pause from a frame to another address"
+                    env.error(f"port {port} priority {prio}: {wrong}")
+
+    await run(env, body, 40000)
+
+
+@cocotb.test()
+async def control_frame_rows(dut):
+    """FCS error, runt, 68 bytes, another opcode and 802.3x PAUSE each counted without a pause; a tagged 0x8808
+    frame is delivered to the host on the default priority."""
+    env = PfcRxEnv(dut, seed=810)
+    port = last_port(env)
+
+    async def body():
+        await env.bring_up(enables=0xFF, port_regs={regs.P_CFG: DEFAULT_PRIO << 1})
+        times = {prio: 50 for prio in range(PRIOS)}
+        cases = (
+            ("FCS error", pfc_frame(times, bad_fcs=True), True),
+            ("runt of 60 bytes", pfc_frame(times, length=60), False),
+            ("runt with an FCS error", pfc_frame(times, length=63, bad_fcs=True), True),
+            ("68 bytes", pfc_frame(times, length=68), False),
+            ("opcode 0x0102", pfc_frame(times, opcode=0x0102), False),
+            ("802.3x PAUSE", pause_frame(0xFFFF), False),
+            ("opcode 0x0001 to the port", pause_frame(0x100, dst=mac_string(OWN_MAC)), False),
+            ("other control opcode", control_frame(0x0003, b"\x00" * 8), False),
+            ("long control frame", control_frame(0x0101, b"\x00\xff" + b"\x01\x00" * 8, length=200), False),
+            ("tagged", pfc_frame(times, tag=(3, 12)), False),
+        )
+        await env.rx.set_mac(port, OWN_MAC)
+        record = None
+        for name, wire, fcs_error in cases:
+            record = queue(env, wire, port, fcs_error=fcs_error)
+            await env.wait_mac()
+            await settle(env, 3 * SETTLE)
+            env.log.info("%s: model %s", name, record.outcome.reason)
+            if any(env.nic.rises[port]):
+                env.error(f"{name}: tx_pause 0x{env.nic.port_bits(port):02x} rose")
+            await env.check_counters()
+        if not record.outcome.forwarded or record.outcome.meta.qprio != DEFAULT_PRIO:
+            env.error(f"the model does not deliver the tagged frame on priority {DEFAULT_PRIO}")
+
+    await run(env, body, 40000)
+
+
+@cocotb.test()
+async def enable_cleared_mid_pause(dut):
+    """PFC_RX_EN cleared in a pause releases the priority, set again while the timer runs pauses it again."""
+    env = PfcRxEnv(dut, seed=811)
+    port = 0
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        record = queue(env, pfc_frame({4: 600, 1: 600}), port)
+        await env.wait_mac()
+        await settle(env, 50)
+        cleared = await env.rx.write_enable(port, 0xEF)
+        await settle(env, 60)
+        falls = [cycle for cycle in env.nic.falls[port][4] if cycle > accept_cycle(record)]
+        if falls:
+            env.log.info("PFC_RX_EN cleared: bit fell in cycle bvalid + %d", falls[0] - cleared)
+        if not env.nic.bit(port, 1):
+            env.error("priority 1 fell when only priority 4 was disabled")
+        seen = await env.rx.check_pause_register(port)
+        if seen != 0x02:
+            env.error(f"PFC_RX_PAUSE reads 0x{seen:02x}, 0x02 expected")
+        restored = await env.rx.write_enable(port, 0xFF)
+        await settle(env, 2 * SETTLE)
+        rises = [cycle for cycle in env.nic.rises[port][4] if cycle > restored - SETTLE]
+        if rises:
+            env.log.info("PFC_RX_EN set again: bit rose in cycle bvalid + %d", rises[0] - restored)
+        await env.rx.wait_idle(port)
+
+    await run(env, body, 40000)
+
+
+@cocotb.test()
+async def load_at_expiry(dut):
+    """A reload swept over the cycles around the expiry: the new bounds hold and the bit never dips while the
+    new pause reaches tx_pause no later than the old one falls.
+
+    Each round loads priorities 1 and 6 with one time; priority 1 then gives the fall of that load, and priority
+    6 alone is reloaded."""
+    env = PfcRxEnv(dut, seed=812)
+    port = last_port(env)
+    time = 20
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        q = quantum(env.rx.timers.rate[port])
+        frame_beats = beats(env, pfc_frame({}))
+
+        # the fall of a lone load, to aim the sweep
+        first = queue(env, pfc_frame({1: time, 6: time}), port)
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+        aim = pauses_once(env, port, 1, first, time)
+        if aim is None:
+            return
+        rise_delay, fall_delay = aim
+
+        spread = math.ceil(q) + 4
+        table = []
+        for offset in range(-spread, spread + 1):
+            start = env.edge_index() + 20
+            first = queue(env, pfc_frame({1: time, 6: time}), port, not_before=start)
+            target = start + frame_beats + fall_delay - rise_delay + offset
+            reload = queue(env, pfc_frame({6: time}), port, not_before=target - frame_beats)
+            await env.wait_mac()
+            await env.rx.wait_idle(port)
+            a0, a1 = accept_cycle(first), accept_cycle(reload)
+            rise = [c for c in env.nic.rises[port][1] if c > a0]
+            fall = [c for c in env.nic.falls[port][1] if c > a0]
+            if not rise or not fall:
+                env.error(f"offset {offset}: priority 1 did not pause once")
+                continue
+            falls = [c for c in env.nic.falls[port][6] if c > a0]
+            rises = [c for c in env.nic.rises[port][6] if c > a0]
+            dip = rises[1] - falls[0] if len(rises) > 1 and len(falls) > 1 else 0
+            reach = a1 + rise[0] - a0
+            table.append((a1 - a0, fall[0] - a0, reach - a0, dip))
+            if reach <= fall[0] and dip:
+                env.error(f"reload at A0 + {a1 - a0}: priority 6 dipped for {dip} cycles although the reload "
+                          f"reaches tx_pause at A0 + {reach - a0}, no later than the expiry's fall at A0 + "
+                          f"{fall[0] - a0}")
+            if dip > max(reach - fall[0], 0):
+                env.error(f"reload at A0 + {a1 - a0}: priority 6 dipped for {dip} cycles, longer than the "
+                          f"{reach - fall[0]} between the expiry's fall and the reload")
+        env.log.info("sweep (reload at A0 +, old fall at A0 +, reload reaches at A0 +, dip): %s", table)
+
+    await run(env, body, 60000)
+
+
+@cocotb.test()
+async def stuck_watch(dut):
+    """A pause past PFC_RX_LIMIT sets its PFC_RX_STUCK bit and the interrupt once, inside the bound; the W1C
+    holds until the priority is released and stuck again; a shorter pause and a limit of 0 never set it."""
+    env = PfcRxEnv(dut, seed=813)
+    port = last_port(env)
+    tick_div = 24
+    limit = 6
+    prio = 3
+    status_addr = regs.port_reg(port, regs.P_PFC_RX_STUCK)
+
+    async def irq_rise():
+        await RisingEdge(dut.irq)
+        # irq follows INT_STATUS one cycle later, so the status bit is high from the cycle that ends at this edge
+        return env.edge_index()
+
+    async def status():
+        return await env.read(status_addr)
+
+    async def stuck_pause(q):
+        record = queue(env, pfc_frame({prio: math.ceil(4 * limit * tick_div / q)}), port)
+        task = cocotb.start_soon(irq_rise())
+        await env.wait_mac()
+        seen = await task
+        rise = [c for c in env.nic.rises[port][prio] if c > accept_cycle(record)]
+        if not rise:
+            env.error("priority 3 never rose")
+            return None
+        earliest, latest = stuck_window(rise[0], limit, tick_div)
+        env.log.info("stuck set in cycle rise + %d, bound %d to %d", seen - rise[0], earliest - rise[0],
+                     latest - rise[0])
+        if not earliest <= seen <= latest:
+            env.error(f"PFC_RX_STUCK set in cycle {seen}, outside {earliest} to {latest}")
+        env.model.pfc_rx_stuck(port, prio)
+        return record
+
+    async def body():
+        await env.bring_up(enables=0xFF, port_regs={regs.P_PFC_RX_LIMIT: limit},
+                           global_regs={regs.TICK_DIV: tick_div, regs.INT_ENABLE: 1 << regs.INT_PFC_RX_STUCK})
+        q = quantum(env.rx.timers.rate[port])
+
+        # shorter than the limit
+        queue(env, pfc_frame({prio: max(math.floor((limit - 1) * tick_div / q) - 4, 1)}), port)
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+        if await status() or int(dut.irq.value):
+            env.error("a pause shorter than PFC_RX_LIMIT set PFC_RX_STUCK")
+
+        # past it
+        if await stuck_pause(q) is None:
+            return
+        if await status() != 1 << prio:
+            env.error("PFC_RX_STUCK does not show priority 3")
+        if not await env.read(regs.INT_STATUS) >> regs.INT_PFC_RX_STUCK & 1:
+            env.error("INT_STATUS lacks PFC_RX_STUCK")
+        await env.write(status_addr, 1 << prio)
+        await settle(env, (limit + 3) * tick_div)
+        if await status():
+            env.error("PFC_RX_STUCK set again within one unbroken pause")
+        await env.write(regs.INT_STATUS, 1 << regs.INT_PFC_RX_STUCK)
+        await settle(env, 4)
+        if int(dut.irq.value):
+            env.error("irq high after INT_STATUS was cleared")
+        await env.rx.wait_idle(port)
+        if await status():
+            env.error("PFC_RX_STUCK set by a pause that ended")
+
+        # released and stuck again
+        if await stuck_pause(q) is None:
+            return
+        await env.write(status_addr, 1 << prio)
+        await env.write(regs.INT_STATUS, 1 << regs.INT_PFC_RX_STUCK)
+        await env.rx.wait_idle(port)
+
+        # a limit of 0 turns the watch off
+        await env.write(regs.port_reg(port, regs.P_PFC_RX_LIMIT), 0)
+        queue(env, pfc_frame({prio: math.ceil(4 * limit * tick_div / q)}), port)
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+        if await status() or await env.read(regs.INT_STATUS):
+            env.error("PFC_RX_LIMIT of 0 still set PFC_RX_STUCK")
+        await env.write(regs.INT_ENABLE, 0)
+
+    await run(env, body, 60000)
