@@ -8,7 +8,7 @@ from scapy.contrib.mac_control import MACControlClassBasedFlowControl, MACContro
 from scapy.layers.l2 import Dot1Q, Ether
 
 from ctrl_reference import PFC_GROUP, PRIOS, control_outcome, data_outcome, is_control
-from ingress_bench import EV_COUNT, EV_NAMES, EV_SYNC, IngressBench, compare, expected_cells, frame_bytes
+from ingress_bench import EV_COUNT, EV_FCS, EV_NAMES, EV_RUNT, EV_SYNC, IngressBench, compare, expected_cells, frame_bytes
 
 QUEUE_DEPTH = {512: 4, 128: 128}
 
@@ -25,7 +25,7 @@ def with_fcs(body, length):
     return body + zlib.crc32(body).to_bytes(4, "little")
 
 
-def pfc_frame(rng, destination=PFC_GROUP, vector=None, times=None, opcode=0x0101, length=64, tail=b""):
+def pfc_frame(rng, destination=PFC_GROUP, vector=None, times=None, opcode=0x0101, length=64):
     if vector is None:
         vector = rng.randrange(1 << 16)
     if times is None:
@@ -37,7 +37,7 @@ def pfc_frame(rng, destination=PFC_GROUP, vector=None, times=None, opcode=0x0101
     body = bytearray(bytes(packet))
     body[14:16] = opcode.to_bytes(2, "big")
     extra = bytes(rng.randrange(256) for _ in range(max(0, length - 64)))
-    return with_fcs(bytes(body) + tail + extra, length)
+    return with_fcs(bytes(body) + extra, length)
 
 
 def pause_8023x(length=64):
@@ -84,9 +84,9 @@ class PortPlan:
                 want_log.append((item.done_cycle + 1, kind, record))
                 outcomes[kind] += 1
                 if kind == "runt":
-                    want_events[1] += 1
+                    want_events[EV_RUNT] += 1
                 elif kind == "fcs":
-                    want_events[2] += 1
+                    want_events[EV_FCS] += 1
             elif enabled:
                 cells, events = expected_cells(item.data, max_frame, item.tuser)
                 want_cells += cells
