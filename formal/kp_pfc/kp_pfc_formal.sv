@@ -6,8 +6,12 @@
 // cycles in which a frame is still being sent.
 // A second property: a lossless priority leaves XOFF only from a cycle with no headroom
 // cells and no decision of its queue, unless the storm watchdog takes it out.
+// CHECK_REFRESH and CHECK_LEAVE keep the assertions of each property, so that the prove
+// tasks can take them one group at a time.
 module kp_pfc_formal #(
-    parameter int MAC_W = 512
+    parameter int MAC_W = 512,
+    parameter bit CHECK_REFRESH = 1'b1,
+    parameter bit CHECK_LEAVE = 1'b1
 ) (
     input logic clk,
     input logic [8*15-1:0] in_occ,
@@ -116,7 +120,7 @@ module kp_pfc_formal #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && CHECK_REFRESH) begin
       assert ({12'd0, wait_q} < bound);
       assert ((pf_xoff & pf_drop_mode) == 8'd0);
       assert (!(pfc_req && pfc_tvalid));
@@ -146,7 +150,7 @@ module kp_pfc_formal #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && CHECK_LEAVE) begin
       assert ((left & (pending_q | hdrm_nz_q)) == 8'd0);
     end
   end
