@@ -36,5 +36,11 @@ mutant-tools:
 	@for tool in shuf eqy; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; done
 
-mutants: $(foreach row,$(MUTANT_ROWS),mutant-$(word 1,$(subst :, ,$(row))))
+# Rows start longest first, by the seconds that run_seconds.txt gives their test, so
+# that a long row does not start last when the rows share the job slots with make test.
+MUTANT_ORDER = $(shell printf '%s\n' $(MUTANT_ROWS) | awk 'NR == FNR { if ($$0 !~ /^\#/) { split($$2, run, "/"); \
+  seconds[run[1]] += $$1 }; next } { split($$0, row, ":"); printf "%d %d %s\n", seconds[row[2]], FNR, $$0 }' $(RUN_SECONDS) - | \
+  sort -k1,1nr -k2,2n | cut -d ' ' -f 3)
+
+mutants: $(foreach row,$(MUTANT_ORDER),mutant-$(word 1,$(subst :, ,$(row))))
 	@$(PYTHON) $(MUTANT_SCRIPT) report $(MUTANT_DIR)
