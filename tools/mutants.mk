@@ -12,6 +12,15 @@ MUTANT_ROWS := $(shell $(PYTHON) $(MUTANT_SCRIPT) ids)
 ifeq ($(MUTANT_ROWS),)
 $(error no row can be read from dv/mutants/mutants.csv)
 endif
+
+# Rows start longest first, by the seconds that run_seconds.txt gives their test, so
+# that a long row does not start last when the rows share the job slots with make test.
+MUTANT_ORDER := $(shell printf '%s\n' $(MUTANT_ROWS) | awk 'NR == FNR { if ($$0 !~ /^\#/) { split($$2, run, "/"); \
+  seconds[run[1]] += $$1 }; next } { split($$0, row, ":"); printf "%d %d %s\n", seconds[row[2]], FNR, $$0 }' $(RUN_SECONDS) - | \
+  sort -k1,1nr -k2,2n | cut -d ' ' -f 3)
+ifneq ($(sort $(MUTANT_ORDER)),$(sort $(MUTANT_ROWS)))
+$(error the rows could not be put in order of their run time)
+endif
 endif
 
 # A copy takes the shared venv and ccache but not the runtime model, which the
@@ -35,12 +44,6 @@ $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_run,$(word 1,$(subst :, ,$(row
 mutant-tools:
 	@for tool in shuf eqy; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; done
-
-# Rows start longest first, by the seconds that run_seconds.txt gives their test, so
-# that a long row does not start last when the rows share the job slots with make test.
-MUTANT_ORDER = $(shell printf '%s\n' $(MUTANT_ROWS) | awk 'NR == FNR { if ($$0 !~ /^\#/) { split($$2, run, "/"); \
-  seconds[run[1]] += $$1 }; next } { split($$0, row, ":"); printf "%d %d %s\n", seconds[row[2]], FNR, $$0 }' $(RUN_SECONDS) - | \
-  sort -k1,1nr -k2,2n | cut -d ' ' -f 3)
 
 mutants: $(foreach row,$(MUTANT_ORDER),mutant-$(word 1,$(subst :, ,$(row))))
 	@$(PYTHON) $(MUTANT_SCRIPT) report $(MUTANT_DIR)
