@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from kpenv import CLK_NS, HOST_BYTES, DrivenEnv, Meta, packets, regs, watchdog
 from kpmac import WIRE_OVERHEAD, wire_record
+from kprx import PfcRx, control_frame, mac_string, pause_frame, pfc_frame
 
 # bytes on the wire in one 3 ns cycle
 WIRE_100G = Fraction(75, 2)
@@ -495,3 +496,135 @@ async def run_burst(dut, title, length, count, strict, ports=4):
         env.check()
 
     await watchdog(body(), 400000)
+
+
+# control frames between the data frames of a rate run, by kind and weight; only the first two are acted on
+CONTROL_MIX = (
+    ("pfc", 60), ("pfc_unicast", 14), ("pause", 7), ("other_dst", 5), ("long", 5), ("opcode", 4),
+    ("tagged", 2), ("runt", 1), ("fcs", 1),
+)
+ACTED_KINDS = ("pfc", "pfc_unicast")
+
+
+def port_mac(port):
+    """Station address of a port in the rate runs with control frames."""
+    return 0x02005E1000A0 | port
+
+
+class ControlPlan:
+    """Control frames for one port of a rate run, with the counts that the specification gives them."""
+
+    def __init__(self, port, rng, max_time):
+        self.port = port
+        self.rng = rng
+        self.max_time = max_time
+        self.kinds = [kind for kind, _ in CONTROL_MIX]
+        self.weights = [weight for _, weight in CONTROL_MIX]
+        self.counts = {"PFC_RX_FRAMES": 0, "CTRL_DISCARD": 0, "DROP_RUNT": 0, "DROP_FCS": 0, "tagged": 0}
+        self.xoff = [0] * 8
+
+    def _times(self):
+        times = []
+        for _ in range(8):
+            draw = self.rng.random()
+            if draw < 0.2:
+                times.append(0)
+            elif draw < 0.6:
+                times.append(self.rng.randint(1, 64))
+            else:
+                times.append(self.rng.randint(1, self.max_time))
+        return times
+
+    def make(self, kind=None):
+        """One control frame as (wire, fcs_error, kind)."""
+        rng = self.rng
+        kind = kind or rng.choices(self.kinds, self.weights)[0]
+        enables = rng.randint(0, 255)
+        if rng.random() < 0.25:
+            enables |= rng.randint(1, 255) << 8
+        times = self._times()
+        fcs_error = kind == "fcs"
+        if kind == "pfc_unicast":
+            wire = pfc_frame(times, enables, dst=mac_string(port_mac(self.port)))
+        elif kind == "pause":
+            wire = pause_frame(rng.randint(0, 0xFFFF))
+        elif kind == "other_dst":
+            wire = pfc_frame(times, enables, dst=mac_string(port_mac(self.port) ^ (1 << rng.randint(0, 47))))
+        elif kind == "long":
+            wire = pfc_frame(times, enables, length=rng.choice((65, 68, 128, 200)))
+        elif kind == "opcode":
+            opcode = rng.choice((0x0000, 0x0100, 0x0102, 0x0103, 0x1101))
+            wire = control_frame(opcode, bytes(rng.randint(0, 255) for _ in range(18)))
+        elif kind == "tagged":
+            wire = pfc_frame(times, enables, length=68, tag=(rng.randint(0, 7), 100))
+        elif kind == "runt":
+            wire = pfc_frame(times, enables, length=rng.choice((60, 63)))
+        else:
+            wire = pfc_frame(times, enables, bad_fcs=fcs_error)
+        self._count(kind, enables, times)
+        return wire, fcs_error, kind
+
+    def _count(self, kind, enables, times):
+        if kind in ACTED_KINDS:
+            self.counts["PFC_RX_FRAMES"] += 1
+            for prio in range(8):
+                if enables >> prio & 1 and times[prio]:
+                    self.xoff[prio] += 1
+        elif kind == "runt":
+            self.counts["DROP_RUNT"] += 1
+        elif kind == "fcs":
+            self.counts["DROP_FCS"] += 1
+        elif kind == "tagged":
+            self.counts["tagged"] += 1
+        else:
+            self.counts["CTRL_DISCARD"] += 1
+
+
+def minimum_roce_plan(num_ports, frames_per_port, seed, every=(8, 24), max_time=600):
+    """Per port, minimum-size RoCEv2 frames of every RoCEv2 kind with a control frame after every few.
+
+    Returns the plans as lists of (wire, fcs_error, kind) and the control plans with their counts. Each port
+    opens and closes with the guard frames of the other rate runs, with no control frame among them.
+    """
+    rng = random.Random(seed)
+    roce_kinds = [kind for kind in KINDS if kind[0] == "roce"]
+    plans = []
+    controls = []
+    index = 0
+    for port in range(num_ports):
+        control = ControlPlan(port, random.Random(seed * 16 + port), max_time)
+        plan = []
+        for _ in range(GUARD_FRAMES):
+            plan.append((build_frame(KINDS[0], 64, index, rng), False, "data"))
+            index += 1
+        gap = rng.randint(*every)
+        for count in range(frames_per_port):
+            plan.append((build_frame(roce_kinds[(count + port) % len(roce_kinds)], 64, index, rng), False, "data"))
+            index += 1
+            gap -= 1
+            if gap == 0:
+                plan.append(control.make())
+                gap = rng.randint(*every)
+        for _ in range(GUARD_FRAMES):
+            plan.append((build_frame(KINDS[0], 64, index, rng), False, "data"))
+            index += 1
+        plans.append(plan)
+        controls.append(control)
+    return plans, controls
+
+
+def watch_tx_pause(env):
+    """Pause reception checks on env: tx_pause against the pause timers in every cycle."""
+    return PfcRx(env)
+
+
+def paused_share(rx, until):
+    """Share of the priority cycles, from the start of the checks to cycle until, with a tx_pause bit high."""
+    nic = rx.nic
+    high = 0
+    for port in range(nic.num_ports):
+        for prio in range(8):
+            rises = nic.rises[port][prio]
+            falls = nic.falls[port][prio] + [until] * (len(rises) - len(nic.falls[port][prio]))
+            high += sum(fall - rise for rise, fall in zip(rises, falls))
+    return high / (8 * nic.num_ports * max(until, 1))

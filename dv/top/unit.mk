@@ -220,6 +220,18 @@ top_kp4_burst_over.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_burst_over.DEFINES := KP_CHK_ALLOW_OVERLOAD
 top_kp4_burst_over.MODULE := test_top_kp4_burst_over
 
+# minimum-size RoCEv2 frames at line rate with PFC and other control frames among them, on both builds, on
+# Verilator only because the paced MAC driver and the tx_pause monitor step every cycle in Python
+TESTS += top_pfc_rx_rate top_kp4_pfc_rx_rate
+top_pfc_rx_rate.TOP := kp_top
+top_pfc_rx_rate.SOURCES := rtl/kp1.f
+top_pfc_rx_rate.PARAMS := NUM_PORTS=1 MAC_W=512
+top_pfc_rx_rate.MODULE := test_top_pfc_rx_rate
+top_kp4_pfc_rx_rate.TOP := kp_top
+top_kp4_pfc_rx_rate.SOURCES := rtl/kp4.f
+top_kp4_pfc_rx_rate.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_pfc_rx_rate.MODULE := test_top_pfc_rx_rate
+
 # pause timers against their bounds for every frame class, on both builds, on Verilator only because the MAC
 # driver steps every cycle in Python; the 0xFFFF pause runs as a part of its own
 TESTS += top_pfc_rx top_kp4_pfc_rx
