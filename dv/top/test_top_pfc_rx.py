@@ -332,6 +332,20 @@ async def control_frame_rows(dut):
         if not record.outcome.forwarded or record.outcome.meta.qprio != DEFAULT_PRIO:
             env.error(f"the model does not deliver the tagged frame on priority {DEFAULT_PRIO}")
 
+        # the same rows with the port disabled, where a data frame is discarded without a count
+        all_ports = (1 << env.num_ports) - 1
+        await env.enable(all_ports & ~(1 << port))
+        acted = queue(env, pfc_frame({2: 40}), port)
+        for wire, fcs_error in ((pfc_frame(times, length=60), False), (pfc_frame(times), True),
+                                (pause_frame(7), False), (packets.with_fcs(packets.udp_sized(100)), False),
+                                (pfc_frame(times, tag=(3, 12)), False)):
+            queue(env, wire, port, fcs_error=fcs_error)
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+        pauses_once(env, port, 2, acted, 40)
+        await env.check_counters()
+        await env.enable(all_ports)
+
     await run(env, body, 40000)
 
 
@@ -391,10 +405,11 @@ async def load_at_expiry(dut):
             return
         rise_delay, fall_delay = aim
 
-        spread = math.ceil(q) + 4
         table = []
-        for offset in range(-spread, spread + 1):
-            start = env.edge_index() + 20
+
+        async def sweep_round(offset, delay):
+            """One reload; returns the old fall and the cycle the reload reaches tx_pause, from A0."""
+            start = env.edge_index() + 20 + delay
             first = queue(env, pfc_frame({1: time, 6: time}), port, not_before=start)
             target = start + frame_beats + fall_delay - rise_delay + offset
             reload = queue(env, pfc_frame({6: time}), port, not_before=target - frame_beats)
@@ -405,7 +420,7 @@ async def load_at_expiry(dut):
             fall = [c for c in env.nic.falls[port][1] if c > a0]
             if not rise or not fall:
                 env.error(f"offset {offset}: priority 1 did not pause once")
-                continue
+                return None
             falls = [c for c in env.nic.falls[port][6] if c > a0]
             rises = [c for c in env.nic.rises[port][6] if c > a0]
             dip = rises[1] - falls[0] if len(rises) > 1 and len(falls) > 1 else 0
@@ -418,6 +433,21 @@ async def load_at_expiry(dut):
             if dip > max(reach - fall[0], 0):
                 env.error(f"reload at A0 + {a1 - a0}: priority 6 dipped for {dip} cycles, longer than the "
                           f"{reach - fall[0]} between the expiry's fall and the reload")
+            return fall[0] - a0, reach - a0
+
+        spread = math.ceil(q) + 4
+        results = [await sweep_round(offset, 0) for offset in range(-spread, spread + 1)]
+
+        # the quantum's phase moves the fall by a cycle from round to round, so the round in which the reload
+        # reaches tx_pause in the very cycle of the fall is sought until one is seen
+        falls = sorted({result[0] for result in results if result})
+        delay = 0
+        while not any(result and result[0] == result[1] for result in results) and delay < 16:
+            delay += 1
+            fall = falls[delay % len(falls)] if falls else fall_delay
+            results.append(await sweep_round(fall - fall_delay, delay))
+        if not any(result and result[0] == result[1] for result in results):
+            env.error("no round put the reload's arrival at tx_pause in the cycle of the expiry's fall")
         env.log.info("sweep (reload at A0 +, old fall at A0 +, reload reaches at A0 +, dip): %s", table)
 
     await run(env, body, 60000)
