@@ -232,6 +232,18 @@ top_kp4_pfc_rx_rate.SOURCES := rtl/kp4.f
 top_kp4_pfc_rx_rate.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_pfc_rx_rate.MODULE := test_top_pfc_rx_rate
 
+# pause reception at the system level: a port disabled or reset in mid-pause, the Q-Channel with pause timers,
+# frames on every port in one cycle and enable writes around a frame, on both builds, on Verilator only
+TESTS += top_pfc_rx_sys top_kp4_pfc_rx_sys
+top_pfc_rx_sys.TOP := kp_top
+top_pfc_rx_sys.SOURCES := rtl/kp1.f
+top_pfc_rx_sys.PARAMS := NUM_PORTS=1 MAC_W=512
+top_pfc_rx_sys.MODULE := test_top_pfc_rx_sys
+top_kp4_pfc_rx_sys.TOP := kp_top
+top_kp4_pfc_rx_sys.SOURCES := rtl/kp4.f
+top_kp4_pfc_rx_sys.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_pfc_rx_sys.MODULE := test_top_pfc_rx_sys
+
 # pause timers against their bounds for every frame class, on both builds, on Verilator only because the MAC
 # driver steps every cycle in Python; the 0xFFFF pause runs as a part of its own
 TESTS += top_pfc_rx top_kp4_pfc_rx
