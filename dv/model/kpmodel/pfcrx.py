@@ -110,9 +110,9 @@ class PauseTimers:
     """What tx_pause must be in every cycle, per port and priority, from the loads, the enables and resets.
 
     A load at cycle A replaces the bounds of the loads before it from A on. In cycles A to A + 7 the state is
-    the one before the load where that cannot change: a timer that must be running stays running when it is
-    loaded with a time above zero, because it runs throughout, and a stopped timer stays stopped when it is
-    loaded with 0. A write of PFC_RX_EN may show from the cycle it is issued and has shown by its bvalid cycle
+    the one before the load where that cannot change: a timer that must be running and is loaded with time T
+    above zero runs throughout, so it must stay running up to A + T x Q, and a stopped timer loaded with 0
+    stays stopped. A write of PFC_RX_EN may show from the cycle it is issued and has shown by its bvalid cycle
     plus 8. PFC_RX_RATE is read at each load, so a test changes it only with no timer running.
     """
 
@@ -197,7 +197,7 @@ class PauseTimers:
         entry = loads[count - 1]
         if cycle < entry.cycle + SETTLE:
             before = self.timer(port, prio, cycle, count - 1)
-            if entry.time and before == HIGH:
+            if entry.time and before == HIGH and cycle <= pause_bounds(entry.cycle, entry.time, entry.rate)[0]:
                 return HIGH
             if not entry.time and before == LOW:
                 return LOW

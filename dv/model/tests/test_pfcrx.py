@@ -197,6 +197,19 @@ def test_timer_reload_and_stop():
     assert timers.expect(0, 0, 301) == LOW and timers.last_load(0, 0) is None
 
 
+def test_timer_short_reload():
+    """A reload with a time shorter than the settling cycles may end the pause inside them."""
+    timers = PauseTimers(1)
+    timers.write_enable(0, 0, 0, 0xFF)
+    timers.load(0, 100, 0x01, [50] + [0] * 7)
+    timers.load(0, 115, 0x01, [1] + [0] * 7)
+    assert timers.expect(0, 0, 116) == HIGH
+    assert timers.expect(0, 0, 117) == EITHER
+    assert timers.expect(0, 0, pause_bounds(115, 1, 76800)[1]) == LOW
+    timers.load(0, 130, 0x01, [1] + [0] * 7)
+    assert timers.expect(0, 0, 131) == EITHER
+
+
 def test_timer_boundaries():
     timers = PauseTimers(4)
     timers.load(2, 100, 0x10, [0, 0, 0, 0, 3, 0, 0, 0])
