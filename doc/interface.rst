@@ -862,7 +862,9 @@ throughout.
   frame loads the timer again.
 * For T of zero, bit i is low in cycle A + 8 and later.
 * A later frame that loads the timer replaces these bounds with its own from its
-  own cycle A.
+  own cycle A. When it reloads a timer that runs with a time above zero, bit i
+  does not fall between the two pauses: it stays high from the first pause
+  through cycle A + T x Q of the later frame.
 
 So a pause lasts no less than the time asked and at most one quantum and 8
 cycles more, and a time of 0xFFFF works like any other. A write to
