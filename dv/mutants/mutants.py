@@ -42,6 +42,8 @@ DEFAULT_TESTS = {
     "rtl/kp_ecn/kp_ecn_rewrite.v": "ecn_rewrite",
     "rtl/kp_icrc": "icrc_kp1",
     "rtl/kp_ingress": "ingress_kp1",
+    "rtl/kp_ingress/kp_ingress_ctrl.v": "ingress_kp1_ctrl",
+    "rtl/kp_pfc_rx": "pfc_rx_kp1",
     "rtl/kp_parser": "parser_kp1",
     "rtl/lib/kp_fifo.v": "lib_fifo_d4",
     "rtl/lib/kp_entry_store.v": "lib_fifo_d4",
@@ -301,6 +303,8 @@ def draw(arguments):
     pools = {"control": [], "data": []}
     for path in rtl_files():
         relative = str(path.relative_to(ROOT))
+        if arguments.under and not any(relative.startswith(prefix) for prefix in arguments.under):
+            continue
         in_block = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if "/*" in text or in_block:
@@ -521,6 +525,8 @@ def main():
     command = commands.add_parser("draw", help="add rows drawn with shuf from the RTL lines under rtl/")
     command.add_argument("--count", type=int, default=30)
     command.add_argument("--seed", default="karpathos")
+    command.add_argument("--under", action="append", default=[], metavar="PATH",
+                         help="draw only from RTL files whose path starts with PATH (repeatable)")
     commands.add_parser("ids", help="print each row as id:test")
     for name, text in (("prepare", "copy the tree for one row and plant its fault in the copy"),
                        ("judge", "give the verdict of one row from its copy's test results")):
