@@ -6,8 +6,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from kpenv import packets, regs, watchdog
 from kpmac import wire_record
-from kprx import (DEFAULT_RATE, MAX_TIME, PRIOS, SETTLE, PfcRxEnv, control_frame, mac_string, pause_bounds,
-                  pause_frame, pfc_frame, quantum, stuck_window)
+from kprx import (DEFAULT_RATE, MAX_TIME, PRIOS, SETTLE, PfcRxEnv, control_frame, mac_string, pause_frame,
+                  pfc_frame, quantum, stuck_window)
 
 OWN_MAC = 0x02A1B2C3D400
 OTHER_MAC = "02:a1:b2:c3:d4:ff"
