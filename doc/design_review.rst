@@ -490,3 +490,82 @@ otherwise.
        states (Ports, Test), so the block is reset after a scan test.
      - Top-level tests ``top_scan`` and ``top_kp4_scan``, and the power tests
        with it low.
+
+PFC reception
+-------------
+
+The plan of PFC reception was reviewed before its RTL by a reviewer who had the
+requirements, the whole plan and this specification as built, and who worked
+ordinary traffic, limits, errors, mode changes and the budgets. Each fault was
+fixed in the plan before design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A pause time of 0xFFFF loaded as the time plus one into a 16-bit timer
+       wraps to 0, so the priority is never paused. Restarting the port's
+       shared quantum accumulator on every frame instead stalls the other
+       seven timers while control frames arrive back to back, and a
+       65,535-quantum pause then lasts about 86,000 quanta.
+     - high
+     - A timer counts one tick more than the time it was given, by skipping
+       the first tick after a load. The accumulator is never restarted by a
+       frame.
+     - Top-level tests ``top_pfc_rx`` and ``top_kp4_pfc_rx``
+       (``time_max``, ``time_one``, ``back_to_back_control``,
+       ``events_beside_running_pause``), unit tests ``pfc_rx_kp1`` and
+       ``pfc_rx_kp4`` (``max_time_both_default_rates``,
+       ``small_times_default_rate``, ``reload_while_running``) and the
+       ``kp_pfc_rx`` proof.
+   * - P2
+     - A valid PFC frame addressed to the port's own unicast MAC address was
+       consumed without action, so the NIC kept sending into a congested
+       partner.
+     - medium
+     - A frame to 01-80-C2-00-00-01 or to the port's own MAC address is acted
+       on.
+     - ``top_pfc_rx`` and ``top_kp4_pfc_rx`` (``destination_addresses``), and
+       unit tests ``ingress_kp1_ctrl`` and ``ingress_kp4_ctrl``
+       (``ctrl_frame_classes``).
+   * - P3
+     - With a port disabled for reconfiguration, the partner's refresh XOFF
+       frames were dropped as frames of a disabled port, the timer ran out and
+       ``tx_pause`` fell while the partner was still congested. In KP4 the
+       decoder also sat behind the port's receive-enable gate.
+     - high
+     - Pause reception does not depend on ``CTRL.PORT_EN``. A control frame in
+       sync that passes its checks is acted on, and the decoder and the event
+       path are clocked whenever the MAC offers data.
+     - ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
+       (``disable_in_mid_pause_idle``, ``disable_in_mid_pause_busy``), unit
+       tests ``ingress_kp1_ctrl`` and ``ingress_kp4_ctrl``
+       (``ctrl_disabled_port``, ``ctrl_enable_mid_frame``), and the power tests
+       with pause reception on.
+   * - P4
+     - A reset in mid-pause, for example after a fatal parity interrupt,
+       cleared the timers and dropped ``tx_pause`` while the transmit side kept
+       sending into a paused partner.
+     - medium
+     - The specification states that a reset clears the pause state and that
+       the transmit scheduler must be reset with the block or hold its
+       PFC-enabled priorities for one maximum pause time after it.
+     - ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
+       (``reset_in_mid_pause``), and unit tests ``pfc_rx_kp1`` and
+       ``pfc_rx_kp4`` (``reset_mid_pause``).
+   * - P5
+     - After an accepted Q-Channel stop with no timer running, a new XOFF
+       waited in the MAC with no bound while ``tx_pause`` stayed low.
+     - medium
+     - ``qactive`` rises from the frame's ``tvalid``, and the specification
+       bounds the cycles from ``qreqn`` rising to ``tx_pause`` for a frame that
+       waits at the MAC. A stop is denied while any pause timer runs.
+     - ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
+       (``qchannel_with_pause_timers``), which measured 6 cycles in KP1 and 9
+       in KP4 against the bound of 16.
