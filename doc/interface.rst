@@ -824,6 +824,8 @@ consumed     any other control frame, 802.3x PAUSE (opcode 0x0001) included    `
 
 The port's MAC address is the one that PFC frames are sent from, with
 ``MAC_HI`` bits 15:8 as destination byte 0 and ``MAC_LO`` bits 7:0 as byte 5.
+Both registers reset to zero, so until software sets them a PFC frame to
+00-00-00-00-00-00 is acted on as one to the port's own address.
 A frame that starts while the port is out of sync is discarded as given under
 Frame boundaries, whatever its EtherType. These rules hold on a disabled port
 too, because a port follows frame boundaries while disabled, so pause reception
