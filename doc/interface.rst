@@ -853,7 +853,8 @@ The quantum is measured at the port's bit time, given by ``PFC_RX_RATE`` as R,
 the bit times in one clock cycle in units of 1/256 bit. One quantum is
 ``Q = 131072 / R`` cycles, which need not be a whole number. The reset values
 of R are 76,800 in KP1 (300 bits a cycle, 100 Gb/s at 3.0 ns) and 19,200 in
-KP4 (75 bits, 25 Gb/s). A write of 0 is stored as 1.
+KP4 (75 bits, 25 Gb/s). A write that leaves the field at 0, after its byte
+strobes, stores 1.
 
 Let A be the cycle in which the last beat of an acted-on frame is accepted,
 with time T for priority i, and let the priority's bit of ``PFC_RX_EN`` be set
