@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 
 from kpenv import CLK_NS, CheckError, DrivenEnv, packets, regs
 from kpmac import WIRE_OVERHEAD, wire_record
+from kprx import pfc_frame
 
 LINE_BYTES_PER_CYCLE = {1: 37.5, 4: 9.375}
 LINE_GBPS = {1: 100.0, 4: 25.0}
@@ -354,5 +355,49 @@ def check_forwarded(env, records, label):
         env.error(f"{label}: the model drops {len(dropped)} frames, first for {dropped[0].outcome.reason}")
 
 
-__all__ = ["PowerEnv", "PacedSource", "ListSource", "FrameMaker", "Monitor", "ClockController", "check_forwarded",
-           "cells_of", "LINE_GBPS", "LINE_BYTES_PER_CYCLE", "BANKS", "BANK_CELLS", "NUM_CELLS", "CAP_CELLS", "QPNS"]
+class PfcRxSource:
+    """A paced source with a PFC frame on all eight priorities put ahead of its next frame every period cycles.
+
+    The times are drawn so that each pause lasts between pause_cycles[0] and pause_cycles[1] cycles at the
+    port's reset PFC_RX_RATE.
+    """
+
+    def __init__(self, inner, port, period, offset, rng, quantum, pause_cycles):
+        self.inner = inner
+        self.port = port
+        self.period = period
+        self.next_cycle = None
+        self.offset = offset
+        self.rng = rng
+        self.quantum = quantum
+        self.pause_cycles = pause_cycles
+        self.records = []
+
+    def pending(self):
+        return self.inner.pending()
+
+    def __call__(self, port, cycle):
+        if not self.inner.on:
+            self.next_cycle = None
+            return self.inner(port, cycle)
+        if self.next_cycle is None:
+            self.next_cycle = cycle + self.offset
+        if cycle < self.next_cycle:
+            return self.inner(port, cycle)
+        self.next_cycle += self.period
+        low, high = (max(int(bound / self.quantum), 1) for bound in self.pause_cycles)
+        times = [self.rng.randint(low, high) for _ in range(8)]
+        record = wire_record(pfc_frame(times), port)
+        record.kind = "pfc"
+        self.records.append(record)
+        return record
+
+
+async def enable_pause_reception(rx, enables=0xFF):
+    for port in range(rx.env.num_ports):
+        await rx.write_enable(port, enables)
+
+
+__all__ = ["PowerEnv", "PacedSource", "PfcRxSource", "ListSource", "FrameMaker", "Monitor", "ClockController",
+           "check_forwarded", "enable_pause_reception", "cells_of", "LINE_GBPS", "LINE_BYTES_PER_CYCLE", "BANKS",
+           "BANK_CELLS", "NUM_CELLS", "CAP_CELLS", "QPNS"]

@@ -3,8 +3,10 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from kpenv import watchdog
-from kppower import LINE_GBPS, FrameMaker, PacedSource, PowerEnv, QPNS
+from kpenv import regs, watchdog
+from kppower import LINE_GBPS, FrameMaker, PacedSource, PfcRxSource, PowerEnv, QPNS, enable_pause_reception
+from kprate import paused_share, watch_tx_pause
+from kprx import quantum
 
 GATED_TARGET = 0.70
 SLEEP_FLOOR = 5
@@ -12,16 +14,32 @@ LOAD_SHARE = 0.10
 WARM_UP = 20000
 WINDOW = 100000
 
+# one PFC frame per port every few thousand cycles, each pause a few hundred cycles long
+PFC_PERIOD = 3000
+PFC_PAUSE_CYCLES = (200, 900)
 
-async def tenth_load(dut, seed):
-    """Runs every port at a tenth of its line rate with the host draining; returns the gated fraction."""
+
+async def tenth_load(dut, seed, pause_frames=False):
+    """Runs every port at a tenth of its line rate with the host draining; returns the gated fraction.
+
+    With pause_frames, pause reception is on for every priority and each port also receives a PFC frame every
+    PFC_PERIOD cycles, whose times are checked on tx_pause."""
     env = PowerEnv(dut, seed)
     maker = FrameMaker(random.Random(seed))
     sources = [PacedSource(env, port, LINE_GBPS[env.num_ports] * LOAD_SHARE, maker) for port in range(env.num_ports)]
-    for port, source in enumerate(sources):
-        env.driver.set_source(port, source)
+    feeds = sources
+    if pause_frames:
+        rng = random.Random(seed + 1)
+        cycles = quantum(regs.PFC_RX_RATE_RESET[env.num_ports])
+        feeds = [PfcRxSource(source, port, PFC_PERIOD, 500 + port * PFC_PERIOD // env.num_ports, rng, cycles,
+                             PFC_PAUSE_CYCLES) for port, source in enumerate(sources)]
+    for port, feed in enumerate(feeds):
+        env.driver.set_source(port, feed)
 
+    pauses = watch_tx_pause(env) if pause_frames else None
     await env.bring_up()
+    if pause_frames:
+        await enable_pause_reception(pauses)
     monitor = env.attach_monitor()
     await env.wait_banks_asleep()
     monitor.watch_sleep(SLEEP_FLOOR)
@@ -46,6 +64,16 @@ async def tenth_load(dut, seed):
     env.log.info("gated fraction %.4f over %d cycles after %d of warm-up (%d of %d register-bit cycles), "
                  "%.2f Gb/s offered on %d ports, %d packets delivered in the window", gated, WINDOW, WARM_UP,
                  off_end - off_start, total, offered, env.num_ports, frames)
+    if pause_frames:
+        sent = [len(feed.records) for feed in feeds]
+        rises = sum(len(bits) for port in pauses.nic.rises for bits in port)
+        env.log.info("PFC frames sent per port %s, %d loaded the timers; tx_pause checked to cycle %d, %d rises, "
+                     "high in %.4f of the priority cycles", sent, len(pauses.acted), pauses.nic.checked, rises,
+                     paused_share(pauses, pauses.nic.checked))
+        if not all(sent):
+            env.error(f"a port received no PFC frame: {sent}")
+        if len(pauses.acted) != sum(sent):
+            env.error(f"{sum(sent)} PFC frames sent, {len(pauses.acted)} loaded the timer model")
     if not total:
         env.error("the monitor counted no register-bit cycle in the window")
     if not frames:
@@ -59,3 +87,9 @@ async def tenth_load(dut, seed):
 async def tenth_load_gated_fraction(dut):
     """A tenth of line rate of the RoCEv2 length mix: gated register bits and sleeping banks."""
     await watchdog(tenth_load(dut, 701), 400000)
+
+
+@cocotb.test()
+async def tenth_load_with_pause_frames(dut):
+    """The same load with pause reception on every priority and a PFC frame per port every few thousand cycles."""
+    await watchdog(tenth_load(dut, 701, pause_frames=True), 400000)
