@@ -7,7 +7,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from kpenv import CheckError, random_pause, regs, watchdog
 from kpmac import wire_record
-from kppower import BANKS, QPNS, FrameMaker, ListSource, PowerEnv
+from kppower import BANKS, QPNS, FrameMaker, ListSource, PowerEnv, enable_pause_reception
+from kprate import watch_tx_pause
+from kprx import pfc_frame
 
 SCAN_CYCLES = 2000
 IDLE_CYCLES = 1000
@@ -17,14 +19,22 @@ FRAMES_PER_PORT = {1: 160, 4: 48}
 TABLE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "checkers")
 
 # outputs of the table under Clock and reset
-LOW_AFTER_RESET = ("mac_rx_tready", "pfc_req", "pfc_tvalid", "host_tvalid", "cnp_tvalid", "s_axil_bvalid",
-                   "s_axil_rvalid", "qdeny", "irq")
+LOW_AFTER_RESET = ("mac_rx_tready", "pfc_req", "pfc_tvalid", "tx_pause", "host_tvalid", "cnp_tvalid",
+                   "s_axil_bvalid", "s_axil_rvalid", "qdeny", "irq")
 READY_AFTER_RESET = ("cr_tready", "s_axil_awready", "s_axil_wready", "s_axil_arready")
 QACTIVE_INPUTS = ("mac_rx_tvalid", "cr_tvalid", "s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid")
 HANDSHAKES = (("cr_tready", "cr_tvalid"), ("s_axil_awready", "s_axil_awvalid"), ("s_axil_wready", "s_axil_wvalid"),
               ("s_axil_arready", "s_axil_arvalid"))
 RESPONSE_TO = {"s_axil_rvalid": "s_axil_arready", "s_axil_bvalid": "s_axil_wready"}
 SAMPLED = LOW_AFTER_RESET + READY_AFTER_RESET + QACTIVE_INPUTS + ("qacceptn", "qactive", "scan_en")
+
+# pause times that outlast the scan window on both builds, and short ones for the check after the reset
+LONG_TIMES = (2000, 0xFFFF)
+SHORT_TIMES = (20, 300)
+# a control frame of this length is held after its second beat while scan_en is high: a PFC frame in KP4, and in
+# KP1, whose 64-byte frames take one beat, a longer control frame that is consumed
+HELD_CONTROL_BYTES = {1: 200, 4: 64}
+HELD_AT_BEAT = 2
 
 
 def gate_table(num_ports):
@@ -333,6 +343,91 @@ async def scan_with_banks_asleep(dut):
 
         await reset_after_scan(env, "reset after the scan", qpns=QPNS)
         await env.bring_up(reset=False)
+        await checked_run(env, sources, maker, rng, "traffic after the scan")
+
+    await watchdog(body(), 400000)
+
+
+def pause_every_port(env, sources, rng, bounds, length=64, kind="pfc"):
+    """One PFC frame per port on every priority, with times drawn from bounds, queued on the port's source."""
+    for port, source in enumerate(sources):
+        record = wire_record(pfc_frame([rng.randint(*bounds) for _ in range(8)], length=length), port)
+        record.kind = kind
+        source.records.append(record)
+
+
+async def check_all_paused(env, sources):
+    """Waits for the frames to end and checks that every bit of tx_pause is high 10 cycles later."""
+    while any(source.pending() for source in sources) or env.driver.busy():
+        await RisingEdge(env.dut.clk)
+    await ClockCycles(env.dut.clk, 10)
+    paused = int(env.dut.tx_pause.value)
+    if paused != (1 << 8 * env.num_ports) - 1:
+        env.error(f"tx_pause 0x{paused:x} 10 cycles after a PFC frame on every priority of every port")
+
+
+async def check_qactive(env, cycles, label):
+    """qactive is high in every cycle while a pause timer runs, with every valid input low."""
+    dut = env.dut
+    low = 0
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        if any(int(getattr(dut, name).value) for name in QACTIVE_INPUTS):
+            continue
+        if not int(dut.qactive.value):
+            low += 1
+    if low:
+        env.error(f"{label}: qactive low in {low} of {cycles} cycles with pause timers running")
+
+
+@cocotb.test()
+async def scan_with_pause_timers(dut):
+    """scan_en high with pause timers running on every port and a control frame held in its middle, then a reset
+    and pause reception and traffic checked again."""
+    env = PowerEnv(dut, 905)
+    rx = watch_tx_pause(env)
+    rng = random.Random(905)
+    maker = FrameMaker(random.Random(905))
+    sources = make_sources(env)
+
+    async def body():
+        await env.bring_up()
+        probe = GateProbe(env)
+        await enable_pause_reception(rx)
+        pause_every_port(env, sources, rng, LONG_TIMES)
+        await check_all_paused(env, sources)
+        await check_qactive(env, 200, "timers running")
+
+        # a control frame on every port, held after its second beat
+        for port in range(env.num_ports):
+            env.driver.stall(port, HELD_AT_BEAT)
+        pause_every_port(env, sources, rng, LONG_TIMES, HELD_CONTROL_BYTES[env.num_ports], "held")
+        for port in range(env.num_ports):
+            await env.driver.wait_stalled(port)
+        rx.nic.enabled = False
+        await scan_window(env, probe, "scan with pause timers running and a control frame held")
+        for port in range(env.num_ports):
+            env.driver.release(port)
+
+        await reset_after_scan(env, "reset after the scan", qpns=QPNS)
+        rx.nic.enabled = True
+        await check_idle_gating(env, probe, "idle after the scan and reset")
+        await env.bring_up(reset=False)
+        await enable_pause_reception(rx)
+        pause_every_port(env, sources, rng, SHORT_TIMES)
+        await check_all_paused(env, sources)
+        await rx.wait_idle()
+        for port in range(env.num_ports):
+            paused = await rx.check_pause_register(port)
+            if paused:
+                env.error(f"port {port}: PFC_RX_PAUSE 0x{paused:02x} after the pauses ran out")
+        if int(dut.tx_pause.value):
+            env.error(f"tx_pause 0x{int(dut.tx_pause.value):x} after the pauses ran out")
+        acted = len(rx.acted)
+        env.log.info("%d PFC frames loaded the timers, tx_pause checked to cycle %d with %d violations", acted,
+                     rx.nic.checked, rx.nic.violations)
+        if acted != 2 * env.num_ports:
+            env.error(f"{acted} PFC frames loaded the timer model, {2 * env.num_ports} were sent whole")
         await checked_run(env, sources, maker, rng, "traffic after the scan")
 
     await watchdog(body(), 400000)
