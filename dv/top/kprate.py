@@ -580,8 +580,9 @@ class ControlPlan:
             self.counts["CTRL_DISCARD"] += 1
 
 
-def minimum_roce_plan(num_ports, frames_per_port, seed, every=(8, 24), max_time=600):
-    """Per port, minimum-size RoCEv2 frames of every RoCEv2 kind with a control frame after every few.
+def minimum_roce_plan(num_ports, frames_per_port, seed, every=(8, 24), max_time=600, burst=(1, 1)):
+    """Per port, minimum-size RoCEv2 frames of every RoCEv2 kind with control frames after every few, as many
+    at a time as burst gives.
 
     Returns the plans as lists of (wire, fcs_error, kind) and the control plans with their counts. Each port
     opens and closes with the guard frames of the other rate runs, with no control frame among them.
@@ -603,7 +604,8 @@ def minimum_roce_plan(num_ports, frames_per_port, seed, every=(8, 24), max_time=
             index += 1
             gap -= 1
             if gap == 0:
-                plan.append(control.make())
+                for _ in range(rng.randint(*burst) if burst[1] > 1 else 1):
+                    plan.append(control.make())
                 gap = rng.randint(*every)
         for _ in range(GUARD_FRAMES):
             plan.append((build_frame(KINDS[0], 64, index, rng), False, "data"))

@@ -1,4 +1,7 @@
+import random
+
 import cocotb
+from cocotb.triggers import ClockCycles
 
 from kpenv import watchdog, regs
 from kpmac import WIRE_OVERHEAD, wire_record
@@ -6,11 +9,31 @@ from kprate import (ACTED_KINDS, WIRE_100G, WIRE_25G, RateEnv, minimum_roce_plan
                     watch_tx_pause)
 
 SEED = 761
+BURST_SEED = 762
 FRAMES_PER_PORT = {1: 8192, 4: 2048}
 MAX_TIME = 600
 # PFC_RX_EN per port: every priority on port 0, a different part of them on the others
 RX_ENABLES = (0xFF, 0x0F, 0xA5, 0x7E)
 MAX_CYCLES = 200000
+# control frames in runs of up to eight, and a PFC_RX_EN write to a random port every ENABLE_PERIOD cycles
+BURST = (1, 8)
+ENABLE_PERIOD = 1500
+
+
+def max_run(records, kinds):
+    """Longest run of frames of the kinds in a row on one port."""
+    longest = run = 0
+    port = None
+    for record in records:
+        if record.kind in kinds and record.port == port:
+            run += 1
+        elif record.kind in kinds:
+            run = 1
+        else:
+            run = 0
+        port = record.port
+        longest = max(longest, run)
+    return longest
 
 
 def data_rate(env, records):
@@ -45,13 +68,25 @@ async def check_control_counts(env, controls, records):
         env.error(f"HOST_PKTS {host}, {data} data frames sent")
 
 
-async def pfc_rx_rate(dut, seed):
+async def write_enables(env, rx, seed, writes):
+    """A PFC_RX_EN write to a random port every ENABLE_PERIOD cycles while the MAC has frames to send."""
+    rng = random.Random(seed)
+    while any(feed.pending() for feed in env.feeds) or env.driver.busy() or not writes:
+        await ClockCycles(env.dut.clk, ENABLE_PERIOD)
+        port = rng.randrange(env.num_ports)
+        value = rng.choice((0x00, 0xFF, rng.randint(0, 255)))
+        await rx.write_enable(port, value)
+        writes.append((port, value))
+
+
+async def pfc_rx_rate(dut, seed, burst=(1, 1), enable_writes=False):
     num_ports = len(dut.mac_rx_tvalid)
     mac_w = len(dut.mac_rx_tdata) // num_ports
     wire = WIRE_100G if num_ports == 1 else WIRE_25G
     env = RateEnv(dut, seed, num_ports, mac_w, wire)
     rx = watch_tx_pause(env)
-    plans, controls = minimum_roce_plan(num_ports, FRAMES_PER_PORT[num_ports], seed, max_time=MAX_TIME)
+    plans, controls = minimum_roce_plan(num_ports, FRAMES_PER_PORT[num_ports], seed, max_time=MAX_TIME, burst=burst)
+    writes = []
 
     async def body():
         await env.bring_up_rate()
@@ -65,7 +100,10 @@ async def pfc_rx_rate(dut, seed):
                 record.kind = kind
                 records.append(record)
                 env.feeds[port].records.append(record)
+        writer = cocotb.start_soon(write_enables(env, rx, seed, writes)) if enable_writes else None
         figures = await env.finish_rate(True)
+        if writer is not None:
+            await writer
 
         # every pause has run out by the bounds of the last loads
         await rx.wait_idle()
@@ -82,19 +120,26 @@ async def pfc_rx_rate(dut, seed):
         for record in records:
             kinds[record.kind] = kinds.get(record.kind, 0) + 1
         acted = sum(1 for record in records if record.kind in ACTED_KINDS)
+        longest = max_run(records, ACTED_KINDS)
         loads = len(rx.acted)
         rises = sum(len(bits) for port in rx.nic.rises for bits in port)
         env.report(f"KP{num_ports} minimum RoCEv2 frames with control frames", figures)
         env.log.info("data offered %.3f Gb/s over %.1f wire cycles, %d control bytes on the wire, frames by kind %s; "
-                     "%d acted-on frames sent, %d loaded the timers; tx_pause checked to cycle %d, %d rises, high in "
-                     "%.4f of the priority cycles, %d violations", offered, cycles, control_bytes, kinds, acted, loads,
+                     "%d acted-on frames sent, at most %d in a row, %d loaded the timers; %d PFC_RX_EN writes in "
+                     "traffic; tx_pause checked to cycle %d, %d rises, high in %.4f of the priority cycles, %d "
+                     "violations", offered, cycles, control_bytes, kinds, acted, longest, loads, len(writes),
                      rx.nic.checked, rises, paused_share(rx, rx.nic.checked), rx.nic.violations)
         if loads != acted:
             env.error(f"{acted} acted-on frames sent, {loads} loaded the timer model")
         if not rises:
             env.error("no bit of tx_pause rose in the run")
-        if figures["delivered_gbps"] < offered:
-            env.error(f"host took {figures['delivered_gbps']:.3f} Gb/s, data offered {offered:.3f} Gb/s")
+        if enable_writes and not writes:
+            env.error("no PFC_RX_EN write was made during the traffic")
+        # The host window counts whole cycles and the wire window is exact, so with every frame delivered the host
+        # keeps up when its window is at most one cycle longer.
+        if figures["host_cycles"] > cycles + 1:
+            env.error(f"host took {figures['delivered_gbps']:.3f} Gb/s over {figures['host_cycles']} cycles, data "
+                      f"offered {offered:.3f} Gb/s over {cycles:.1f} cycles")
         env.check()
 
     await watchdog(body(), MAX_CYCLES)
@@ -104,3 +149,9 @@ async def pfc_rx_rate(dut, seed):
 async def control_frames_at_line_rate(dut):
     """Minimum-size RoCEv2 frames at line rate on every port with PFC and other control frames among them."""
     await pfc_rx_rate(dut, SEED)
+
+
+@cocotb.test()
+async def control_bursts_with_enable_writes(dut):
+    """The same traffic with control frames in runs of up to eight and PFC_RX_EN written during it."""
+    await pfc_rx_rate(dut, BURST_SEED, burst=BURST, enable_writes=True)
