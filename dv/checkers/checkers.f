@@ -35,3 +35,4 @@ dv/checkers/kp_buf_fifo_chk.sv
 dv/checkers/kp_cg_gate_chk.sv
 dv/checkers/kp_scan_watch.sv
 dv/checkers/kp_ingress_ctrl_chk.sv
+dv/checkers/kp_pfc_rx_chk.sv

@@ -6,3 +6,4 @@ dv/checkers/kp_ecn_rewrite_cov.sv
 dv/checkers/kp_pfc_port_cov.sv
 dv/checkers/kp_top_cov.sv
 dv/checkers/kp_ingress_ctrl_cov.sv
+dv/checkers/kp_pfc_rx_cov.sv
