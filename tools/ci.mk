@@ -17,9 +17,9 @@ CI_PHASES := formal test mutants lint elab coverage
 .PHONY: ci-phases $(addprefix ci-,$(CI_PHASES))
 ci-phases: $(addprefix ci-,$(CI_PHASES))
 
-# Every phase runs to its end whatever another gives, as when the phases ran one
-# after another. Its log is build/ci-<phase>.log and its exit status build/ci-<phase>.rc,
-# which .ci/run reads; a phase without an rc file has failed.
+# Every phase runs to its end whatever another gives. Its log is build/ci-<phase>.log
+# and its exit status build/ci-<phase>.rc, which .ci/run reads, and a phase without an
+# rc file has failed.
 $(addprefix ci-,$(CI_PHASES)): ci-%:
 	@mkdir -p $(BUILD) && rm -f $(BUILD)/ci-$*.rc
 	@echo "ci: make $* started"
