@@ -1055,8 +1055,8 @@ i     Name                    Counts
 17    DROP_OVERRUN            frames dropped because the admission queue was full
 18    PFC_RX_FRAMES           PFC frames received and acted on
 19    CTRL_DISCARD            control frames consumed without action
-20+i  PFC_RX_XOFF[i]          acted-on PFC frames with priority i enabled and a time above
-                              zero, i from 0 to 7
+20+i  PFC_RX_XOFF[i]          acted-on PFC frames with class-enable bit i set and a time
+                              above zero for priority i, i from 0 to 7
 ====  ======================  ===========================================================
 
 Global counters are at ``0x2400 + 8 * i``.
