@@ -2,8 +2,10 @@
 # global-route parasitics, and hold misses of up to 45 ps at the slow corner
 # appeared only once the routed wires were extracted, on paths between two
 # clock gates whose leaves differ by over 100 ps. The routed wires are
-# extracted here, hold is repaired on them with a margin, and the nets that
-# the repair changed are placed and routed again.
+# extracted here, setup and then hold are repaired on them, hold with a
+# margin, and the nets that the repairs changed are placed and routed again.
+# The setup repair closed a KP4 path into a data bank's address pins that the
+# global-route parasitics had left 234 ps short and the routed wires 15 ps.
 set ::sta_recovery_removal_checks_enabled 1
 set_propagated_clock [all_clocks]
 
@@ -22,6 +24,7 @@ write_spef $route_repair_spef
 read_spef $route_repair_spef
 
 global_route -start_incremental
+repair_timing -setup -verbose
 repair_timing -hold -hold_margin $route_repair_hold_margin -verbose
 detailed_placement
 global_route -end_incremental
