@@ -39,7 +39,7 @@ from scapy.contrib.mac_control import MACControlClassBasedFlowControl, MACContro
 from scapy.layers.l2 import Ether
 from scapy.packet import Raw
 
-from kpenv import KpEnv, packets, regs
+from kpenv import DrivenEnv, KpEnv, packets, regs
 from kpmodel.pfcrx import (ACTED, CONSUMED, DATA, DEFAULT_RATE, EITHER, FCS, HIGH, LOW, MAX_TIME, OP_PAUSE,
                            OP_PFC, PRIOS, RUNT, SETTLE, SYNC, ControlClass, PauseTimers, classify, pause_bounds,
                            quantum, stuck_window)
@@ -310,14 +310,8 @@ class PfcRxEnv(KpEnv):
         self.rx = PfcRx(self, rate)
         self.nic = self.rx.nic
 
-    async def _pfc_mac(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            if not self.in_reset and int(dut.pfc_req.value):
-                self.error(f"pfc_req 0x{int(dut.pfc_req.value):x} at cycle {self.cycle} with no lossless priority")
-                while int(dut.pfc_req.value):
-                    await RisingEdge(dut.clk)
+    # no lossless priority here either, so the lossy environment's MAC check serves
+    _pfc_mac = DrivenEnv._pfc_mac
 
     async def _pfc_monitor(self):
         if self.pfc is None:
