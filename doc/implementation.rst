@@ -75,37 +75,39 @@ the asynchronous resets, whose tree is built in layout.
 Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                         (ps)      (ps)       WNS (ps)  TNS (ps)
 =====  =======  =========  ===========  ========  =========  ========  ========
-KP1    180,229  58,013     582,891      93        851        145       0
-KP4    275,595  85,474     616,187      75        651        71        0
+KP1    187,712  59,185     583,778      186       835        158       0
+KP4    299,072  90,156     619,644      39        761        167       0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
-Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL of
-this release, the RTL that the layouts, the equivalence checks and the
+Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL with
+PFC reception, the RTL that the layouts, the equivalence checks and the
 clock-gate tables were taken from. The ``fakeram7_2048x39`` and
 ``fakeregfile_64x64`` macros take most of the area. The admission pipeline
 was not synthesized alone on this RTL. Both builds meet the clock by both
-figures. Only the routed layout (Layout, Results) decides sign-off timing, and
-both layouts meet setup with far more slack than these figures (KP1 by
-410.66 ps and KP4 by 474.98 ps at the slow corner), so the 150 ps that earlier
-releases kept as a guide for reaching layout is no longer followed.
+figures. Only the routed layout (Layout, Results) decides sign-off timing. KP1
+meets setup there by 453.55 ps at the slow corner, and KP4 by 1.91 ps, after a
+setup repair on the routed wires, on a path that none of these figures names.
 
 =====  ==========  =======  ===========================================
 Build  Figure      Slack    Worst path
                    (ps)
 =====  ==========  =======  ===========================================
-KP1    Estimate    93       ``u_buf.u_sleep.bf_sleep_q[0]`` to a free
+KP1    Estimate    186      ``u_buf.u_sleep.bf_sleep_q[5]`` to a free
                             list's push count,
-                            ``u_link.g_bank[4].u_free.push_count_q[2]``
-KP1    Fan-out     145      ``u_buf.u_sleep.bf_sleep_q[6]`` to the same
-                            push count
-KP4    Estimate    75       ``u_admission.u_marks.rd_ptr_q[0]`` to the
-                            held count, ``u_link.held_q[12]``
-KP4    Fan-out     71       the same path
+                            ``u_link.g_bank[4].u_free.push_count_q[1]``
+KP1    Fan-out     158      ``u_buf.u_sleep.bf_sleep_q[7]`` to a free
+                            list's room flag,
+                            ``u_link.g_bank[6].u_free.room_q``
+KP4    Estimate    39       ``u_csr_pm.u_regs.strict_mask_q[0]`` to a
+                            descriptor memory's forward flag,
+                            ``u_link.g_bank[4].u_dram.fwd_kept_q``
+KP4    Fan-out     167      ``u_admission.u_marks.rd_ptr_q[2]`` to the
+                            held count, ``u_link.held_q[9]``
 =====  ==========  =======  ===========================================
 
 The sleep state of a bank reaches the free lists through the RAM wrapper's
-awake flag, one gate after the register, and the KP4 path is the held count's
-late strobes (Timing structure). Paths within about 200 ps of the clock moved
+awake flag, one gate after the register, and the KP4 fan-out path is the held
+count's late strobes (Timing structure). Paths within about 200 ps of the clock moved
 by up to that much between runs on nearly the same RTL. The held-cell count of
 ``u_link`` in KP4 gave 205 ps, 0 ps and 18 ps by the fan-out figure in three
 runs of nearly the same RTL, and the worst ``kp_link`` path of KP1 was between
@@ -123,16 +125,17 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_link         0 of 16,921      145       0 of 32,740      71
-u_admission    0 of 8,651       234       0 of 12,427      235
-u_pfc          0 of 461         1,036     0 of 1,834       379
-u_icrc         0 of 2,714       841       0 of 3,933       583
-u_ingress      0 of 3,809       556       0 of 10,611      692
-u_csr_pm       0 of 11,265      789       0 of 27,749      790
-u_parser       0 of 1,261       854       0 of 2,026       898
-u_sched        0 of 12,332      884       0 of 12,406      948
-u_buf          0 of 21,548      961       0 of 21,592      1,181
-Output ports   0 of 930         1,985     0 of 1,286       1,798
+u_link         0 of 16,921      158       0 of 32,740      167
+u_admission    0 of 8,651       221       0 of 12,427      241
+u_pfc          0 of 461         1,045     0 of 1,834       633
+u_icrc         0 of 2,714       731       0 of 3,933       682
+u_ingress      0 of 3,970       636       0 of 11,259      659
+u_csr_pm       0 of 12,678      782       0 of 33,389      609
+u_parser       0 of 1,261       1,139     0 of 2,026       1,022
+u_sched        0 of 12,332      730       0 of 12,406      697
+u_buf          0 of 21,548      989       0 of 21,592      1,177
+u_pfc_rx       0 of 648         1,553     0 of 2,592       1,540
+Output ports   0 of 938         1,985     0 of 1,318       1,920
 =============  ===============  ========  ===============  ========
 
 No endpoint fails. The ten worst paths of each unit, with every cell, are in
@@ -314,12 +317,17 @@ the clock-enable monitor of the testbench reads, one file a build
 =====  =====  ===========  ===================  ==========
 Build  Gates  Gated bits   Free-running bits    Free share
 =====  =====  ===========  ===================  ==========
-KP1    380    51,925       6,088                10.5%
-KP4    937    80,162       5,312                6.2%
+KP1    394    53,094       6,091                10.3%
+KP4    997    84,835       5,321                5.9%
 =====  =====  ===========  ===================  ==========
 
-The figures were read from the netlists of ``make synth-kp1`` and ``make
-synth-kp4`` by ``make cg-tables``, on the RTL of this release. The holding registers of the RAM wrappers are clocked only in the
+The figures were read by ``dv/checkers/cg_table.py``, the script of ``make
+cg-tables``, from the netlists of ``make synth-kp1`` and ``make synth-kp4`` on
+the RTL with PFC reception. The control frame decoder holds the class-enable
+byte and the eight pause times of each port behind gates that open only on
+the beat that carries them, the pause timers and the stuck watch of each port
+sit behind two gates that open while a timer runs, a frame arrives or a watch
+runs, and the stuck status of each port behind a gate of its own. The holding registers of the RAM wrappers are clocked only in the
 cycle after a read. The FIFOs (``kp_fifo`` and the elastic write FIFO
 ``kp_buf_fifo``) keep their entries in ``kp_entry_store``, which clocks each
 entry only in the cycle it is written. Most of the remaining free-running bits
@@ -555,7 +563,7 @@ Checks
 
 Synthesis refuses a combinational loop, and all four runs completed. The only
 latch cells in the netlists are the ``ICGx1_ASAP7_75t_R`` cells of
-``kp_clock_gate`` (380 in KP1 and 937 in KP4, from ``make synth-kp1`` and
+``kp_clock_gate`` (394 in KP1 and 997 in KP4, from ``make synth-kp1`` and
 ``make synth-kp4``), and ``make synth`` fails on any other.
 
 Layout
@@ -593,9 +601,10 @@ Setting                     Value                           Reason
                                                             first layout of this netlist
                                                             left shorts in two congested
                                                             channels (Results)
-``POST_DETAIL_ROUTE_TCL``   ``syn/pnr_route_repair.tcl``    Hold repair on the extracted
-                                                            wires after detailed routing
-                                                            (Post-route repair trial)
+``POST_DETAIL_ROUTE_TCL``   ``syn/pnr_route_repair.tcl``    Setup and hold repair on the
+                                                            extracted wires after detailed
+                                                            routing (Post-route repair
+                                                            trial, Post-route setup trial)
 ==========================  ==============================  ===============================
 
 The macros are placed by the flow's macro placer, which gives each macro its
@@ -620,8 +629,8 @@ zero: the spread of the block's own leaves (about 290 ps at the slow corner in
 KP4) is not added to the port delays.
 
 After detailed routing, ``syn/pnr_route_repair.tcl`` extracts the routed
-wires with the platform's rules, repairs hold on the extracted parasitics with
-a margin of 15 ps, and routes the changed nets again, incrementally in global
+wires with the platform's rules, repairs setup and then hold on the extracted
+parasitics, hold with a margin of 15 ps, and routes the changed nets again, incrementally in global
 routing and then in detailed routing with the flow's own arguments. The
 flow's own repairs end after global routing and work on its parasitics, and
 the second layouts of the previous release missed hold only once the wires
@@ -745,46 +754,54 @@ Results
 -------
 
 Both builds were laid out whole with ``make pnr-kp1`` and ``make pnr-kp4``
-from the netlists of the synthesis table above, with ``NUM_CORES`` at 3 to 4
-on an 8-core machine that the tests, the equivalence checks and the gate-level
-runs shared. The figures come from ``syn/pnr_check.py`` over the flow's final
-reports, with propagated clocks and extracted parasitics.
+from the netlists of the synthesis table above (the RTL with PFC reception),
+with ``NUM_CORES`` at 4, both at once on an 8-core machine that the tests and
+the gate-level runs also used. The figures come from ``syn/pnr_check.py``
+over the flow's final reports, with propagated clocks and extracted
+parasitics.
 
 ==========================  ====================  ====================
 Figure                      KP1                   KP4
 ==========================  ====================  ====================
-Standard cells, macros      257,984, 226          399,980, 300
-Die (um)                    1,088.9 square        1,119.5 square
-Signal nets left unrouted   0 of 278,745          0 of 435,489
+Standard cells, macros      280,757, 226          418,589, 300
+Die (um)                    1,089.7 square        1,122.6 square
+Signal nets left unrouted   0 of 301,596          0 of 454,687
 Router DRC violations       0                     0
-Setup WNS, slow corner      410.66 ps             474.98 ps
-Hold WNS, slow corner       44.69 ps              52.00 ps
-Setup WNS, fast corner      1,647.54 ps           1,536.25 ps
-Hold WNS, fast corner       28.36 ps              22.07 ps
-Hold buffers, clock tree    1,557, 12,308,        11,498, 20,029,
-stage, global routing and   3,288                 3,498
+Setup WNS, slow corner      453.55 ps             1.91 ps
+Hold WNS, slow corner       45.01 ps              50.29 ps
+Setup WNS, fast corner      1,589.91 ps           1,186.90 ps
+Hold WNS, fast corner       24.02 ps              24.43 ps
+Hold buffers, clock tree    6,574, 23,064,        7,905, 26,893,
+stage, global routing and   6,109                 2,997
 the route repair
-Cells resized by the route  663                   1,072
-repair
+Cells resized by the route  0 for setup, 372 for  45 for setup, 1,721
+repair                      hold                  for hold
 Ports without a delay       none but ``clk``      none but ``clk``
 Unconstrained endpoints     none but the first    none but the first
                             register of the       register of the
                             ``qreqn``             ``qreqn``
                             synchronizer          synchronizer
-Time of the flow's stages   33 min 38 s           29 min 31 s
+Wall time of the flow       15 min 19 s           19 min 20 s
 Verdict                     passes                passes
 ==========================  ====================  ====================
 
 Both layouts pass: every net routed, no router DRC violation, and no negative
-setup or hold slack at either corner, with recovery and removal timed. The
-stage times are the sums of the flow's own stage logs. The KP1 layout ran in
-three parts: global routing first, then a run that stopped in the route
-repair before it changed anything, because the hook read the flow's routing
-arguments from the wrong scope (a fault of the hook, mended before the next
-run), and then detailed routing again to the end.
+setup or hold slack at either corner, with recovery and removal timed. Each
+is the second layout of its netlist. The first, with the route repair as it
+was before the setup step, gave the same KP1 figures, and KP1's second layout
+wrote the same routed netlist to the byte, because its routed wires left no
+setup path to repair. The first KP4 layout missed setup by 14.77 ps at the
+slow corner on one endpoint, an address pin of a data bank macro
+(``u_buf.g_bank[1].u_ram.g_macro.g_tile[14].u_macro``, ``addr_in[9]``), from
+the awake flag of another bank's RAM wrapper through the write bank choice.
+Its last repair after global routing had left that path 234.09 ps short on
+the global-route parasitics, and it met hold and every other check. The
+setup step of the route repair was tried on a copy before the second layout
+(Post-route setup trial). The 1.91 ps of the second KP4 layout leaves no room
+on that path, and it is listed in the README's known issues.
 
-The KP4 layout is the second of this netlist. The first, with
-``PLACE_DENSITY`` at 0.60, ended detailed routing with 26 violations on M4 to
+The previous release's KP4 layout was the second of its netlist. The first,
+with ``PLACE_DENSITY`` at 0.60, ended detailed routing with 26 violations on M4 to
 M6 (18 shorts), all in two vertical channels near the top centre of the die
 (x 577 and 603 um, y 925 to 950 um), where global routing had left 112 edges
 short of tracks. The route repair then stopped, because the extraction
@@ -864,6 +881,35 @@ on the inputs of the PFC transmit logic.
 The earlier layouts, with the 128-deep register files, ended detailed routing
 with 5,059 to 6,952 violations, nearly all at the register-file pins (Macro
 trials), and reached no final report.
+
+Post-route setup trial
+----------------------
+
+The first KP4 layout of the RTL with PFC reception missed setup after
+detailed routing, on one endpoint, by 14.77 ps. A trial outside the repository
+took a copy of that layout's work folder up to global routing
+(``5_1_grt.odb``) and ran the flow again from detailed routing, with
+``syn/pnr_route_repair.tcl`` changed in the copy to repair setup on the
+extracted parasitics before the hold repair. The rest of the flow and its
+settings were those of the first layout.
+
+=============================  =====================  =====================
+Figure                         First layout           Trial
+=============================  =====================  =====================
+Setup WNS, slow / fast corner  -14.77 / 1,233.72 ps   1.91 / 1,186.90 ps
+Hold WNS, slow / fast corner   50.29 / 24.43 ps       50.29 / 24.43 ps
+Router DRC, unrouted nets      0, 0                   0, 0
+Cells resized for setup        none                   45
+Hold buffers of the repair     2,997                  2,997
+=============================  =====================  =====================
+
+The setup repair started at -13.83 ps on the extracted wires and ended at
+-1.12 ps by its own figure, and the final report after routing gave 1.91 ps.
+It inserted no buffer. The trial took about 9 minutes with four threads. The
+committed hook does the same, and the second KP4 layout under Results, run
+whole from the netlist, reproduced the trial's figures to the hundredth of a
+picosecond. A register stage in front of the bank macros' address pins was
+not tried, because it changes the write timing of the buffer.
 
 Coverage
 ========
