@@ -19,6 +19,7 @@ CONTROL_OUTPUTS = (
     "qdeny",
     "qactive",
     "irq",
+    "tx_pause",
 )
 
 
