@@ -22,6 +22,8 @@ PFC_RX_FRAMES = 18
 CTRL_DISCARD = 19
 PFC_RX_XOFF = 20
 READ_BOUND = 16
+# each case takes under 20 us of simulated time, so a hang ends as a failure long before the run's time-out
+WATCHDOG_US = 200
 
 
 async def start(dut):
@@ -30,7 +32,7 @@ async def start(dut):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def pfc_rx_settings(dut):
     """Each port's enable, rate and limit drive their outputs at once, a rate of 0 is stored as 1 whatever the
     byte lanes, and the settings of one port leave the others alone."""
@@ -82,7 +84,7 @@ async def pfc_rx_settings(dut):
         assert bench.output("cs_pfc_rx_rate", RATE_W * port, RATE_W) == values[port][1]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def pfc_rx_pause_readback(dut):
     """PFC_RX_PAUSE shows the port's bits of the pause input and ignores writes with OKAY."""
     bench = await start(dut)
@@ -98,7 +100,7 @@ async def pfc_rx_pause_readback(dut):
     dut.pr_pause.value = 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def port_block_holes(dut):
     """Every word of a port block from 0x054 to 0x0FC answers SLVERR with zero data."""
     bench = await start(dut)
@@ -117,7 +119,7 @@ async def stuck_pulse(bench, value):
     await bench.wait(1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def stuck_status_and_interrupt(dut):
     """A stuck pulse sets its status bit and cause 6, a write of one clears the bit, a zero leaves it."""
     bench = await start(dut)
@@ -153,7 +155,7 @@ async def stuck_status_and_interrupt(dut):
     assert await bench.read_ok(INT_STATUS) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def stuck_set_wins_over_clear(dut):
     """A stuck pulse placed at each cycle around the clearing write: one before the write's cycle is
     cleared, one in the same cycle or later stays set."""
@@ -202,7 +204,7 @@ async def stuck_set_wins_over_clear(dut):
     assert placements == {-1, 0, 1}, f"pulse placements before, at and after the clear: {sorted(placements)}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def pause_counters_every_cycle(dut):
     """Every pause reception event on every port in every cycle, then random patterns, with counter reads
     running into the stream: each read returns within 16 cycles a value between the counts before and after
@@ -265,7 +267,7 @@ async def pause_counters_every_cycle(dut):
             assert await bench.read64(port_counter_addr(port, index)) == 0, f"port {port} counter {index} moved"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def pause_timer_busy(dut):
     """A running pause timer of any port raises qactive without a clock and denies a stop; with none running
     the block accepts."""
