@@ -407,19 +407,21 @@ build is taken whole in one run.
 ==========  ==========  =========  ==============================
 Netlist     Result      Wall time  Target
 ==========  ==========  =========  ==============================
-KP1         equivalent  304 s      ``make equiv-kp1``
-KP4         equivalent  475 s      ``make equiv-kp4``
-KP1 routed  equivalent  305 s      ``make equiv-routed-kp1``
-KP4 routed  equivalent  455 s      ``make equiv-routed-kp4``
+KP1         equivalent  103 s      ``make equiv-kp1``
+KP4         equivalent  214 s      ``make equiv-kp4``
+KP1 routed  equivalent  128 s      ``make equiv-routed-kp1``
+KP4 routed  equivalent  220 s      ``make equiv-routed-kp4``
 ==========  ==========  =========  ==============================
 
 Every run ended with exit 0. The routed rows take the final netlist of the
 layout (``6_final.v``), with its clock tree, hold buffers and resized cells,
 against the same reference and stages, and the layout started from the very
-netlist of the row above it. Every row took the RTL of this release. The
-macros compared at their pins number 226 in KP1 and 300 in KP4. The wall
-times were measured on an 8-core machine that the layouts, the tests and the
-gate-level runs kept loaded. With the control rule on, three KP1 runs of an
+netlist of the row above it. Every row took the RTL with PFC reception
+(commit fb9776d). The KP1 routed row took the first KP1 layout, whose routed
+netlist the second layout wrote again to the byte. The macros compared at
+their pins number 226 in KP1 and 300 in KP4. The wall times were measured on
+an 8-core machine that the layouts, the tests and the gate-level runs kept
+loaded. With the control rule on, three KP1 runs of an
 earlier release had ended with no answer after 17 to 31 minutes.
 
 Gate-level simulation
@@ -448,17 +450,19 @@ frame on every port, after which the host drains every queue.
 =====  ==========================================  ==========  ==================
 Build  Result                                      Wall time   Target
 =====  ==========================================  ==========  ==================
-KP1    passed: 15 packets as the model, the ICRC   378 s       ``make gls-kp1``
+KP1    passed: 15 packets as the model, the ICRC   133 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
-       and one XON frame, 20,709 ns simulated
-KP4    passed: 57 packets as the model, the ICRC   640 s       ``make gls-kp4``
+       and one XON frame, 21,009 ns simulated
+KP4    passed: 57 packets as the model, the ICRC   196 s       ``make gls-kp4``
        drop of each port, 13 marks and 4 CNP
        requests, one XOFF and one XON frame on
-       each port, 33,522 ns simulated
+       each port, 34,722 ns simulated
 =====  ==========================================  ==========  ==================
 
-Both netlists were synthesized from the RTL of this release, and the wall
-times are those of an 8-core machine that the layouts kept loaded. The same
+Both netlists were synthesized from the RTL with PFC reception, and the wall
+times are those of an 8-core machine that the layouts and the tests kept
+loaded. The test sends no MAC control frame, so it does not exercise PFC
+reception, which the equivalence checks cover in the netlists. The same
 test also runs on the RTL started from X, with the bound checkers and without
 the two-state option (``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``), and
 on the routed netlists (``make gls-routed-kp1`` and ``make gls-routed-kp4``,
@@ -467,9 +471,9 @@ below).
 =====  ==========================================  ==========  =========================
 Build  Result on the routed netlist                Wall time   Target
 =====  ==========================================  ==========  =========================
-KP1    passed: 15 packets as the model, the ICRC   417 s       ``make gls-routed-kp1``
+KP1    passed: 15 packets as the model, the ICRC   220 s       ``make gls-routed-kp1``
        drop, 4 marks, one XOFF and one XON frame
-KP4    passed: 57 packets as the model, the ICRC   609 s       ``make gls-routed-kp4``
+KP4    passed: 57 packets as the model, the ICRC   325 s       ``make gls-routed-kp4``
        drop of each port, 13 marks, one XOFF and
        one XON frame on each port
 =====  ==========================================  ==========  =========================
@@ -528,9 +532,10 @@ Output                Kind
 ``qdeny``             Q-Channel acknowledge
 ``qactive``           Q-Channel active
 ``irq``               interrupt
+``tx_pause``          transmit pause level, eight bits a port
 ====================  =============================================
 
-Each run samples the 17 outputs in 8,102 cycles after reset.
+Each run samples the 18 outputs in 8,102 cycles after reset.
 
 =====================  ==========================================  ===========================
 Run                    Result                                      Target
