@@ -83,7 +83,10 @@ Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL with
 PFC reception, the RTL that the layouts, the equivalence checks and the
 clock-gate tables were taken from. The ``fakeram7_2048x39`` and
 ``fakeregfile_64x64`` macros take most of the area. The admission pipeline
-was not synthesized alone on this RTL. Both builds meet the clock by both
+built alone met the clock on this RTL too, by a layout estimate of 517 ps
+(KP1, 17,776 cells) and 412 ps (KP4, 35,553 cells) and by 358 ps and more with
+fan-out wire loads (``make synth-admission_kp1`` and ``make
+synth-admission_kp4``). Both builds meet the clock by both
 figures. Only the routed layout (Layout, Results) decides sign-off timing. KP1
 meets setup there by 453.55 ps at the slow corner, and KP4 by 1.91 ps, after a
 setup repair on the routed wires, on a path that none of these figures names.
@@ -540,18 +543,18 @@ Each run samples the 18 outputs in 8,102 cycles after reset.
 =====================  ==========================================  ===========================
 Run                    Result                                      Target
 =====================  ==========================================  ===========================
-KP1 netlist from X     passed in 395 s                             ``make xstart-netlist-kp1``
-KP4 netlist from X     passed in 372 s                             ``make xstart-netlist-kp4``
-KP1 RTL from X         passed in 14 s                              ``make xstart-rtl-x-kp1``
-KP4 RTL from X         passed in 10 s                              ``make xstart-rtl-x-kp4``
-KP1 RTL, random        passed in 15 s                              ``make xstart-rtl-kp1``
+KP1 netlist from X     passed in 90 s                              ``make xstart-netlist-kp1``
+KP4 netlist from X     passed in 112 s                             ``make xstart-netlist-kp4``
+KP1 RTL from X         passed in 5 s                               ``make xstart-rtl-x-kp1``
+KP4 RTL from X         passed in 6 s                               ``make xstart-rtl-x-kp4``
+KP1 RTL, random        passed in 5 s                               ``make xstart-rtl-kp1``
 two-state start
-KP4 RTL, random        passed in 14 s                              ``make xstart-rtl-kp4``
+KP4 RTL, random        passed in 6 s                               ``make xstart-rtl-kp4``
 two-state start
 =====================  ==========================================  ===========================
 
-Every run took the RTL of this release, the netlist runs through the
-netlists above.
+Every run took the RTL with PFC reception, the netlist runs through the
+netlists above, with ``tx_pause`` among the outputs watched.
 
 Before the fixes both netlists and both RTL builds from X left ``host_tlast``
 unknown until the first packet left, because the last bit of the host output
@@ -950,20 +953,21 @@ Unit              Lines         Share    Branches      Share
 ``kp_admission``  14 of 14      100.0 %  4 of 4        100.0 %
 ``kp_admit``      274 of 274    100.0 %  94 of 94      100.0 %
 ``kp_buf``        122 of 122    100.0 %  48 of 48      100.0 %
-``kp_csr_pm``     436 of 436    100.0 %  212 of 212    100.0 %
+``kp_csr_pm``     457 of 457    100.0 %  226 of 226    100.0 %
 ``kp_ecn``        88 of 88      100.0 %  22 of 22      100.0 %
 ``kp_icrc``       346 of 346    100.0 %  127 of 127    100.0 %
-``kp_ingress``    175 of 175    100.0 %  68 of 68      100.0 %
+``kp_ingress``    196 of 196    100.0 %  78 of 78      100.0 %
 ``kp_link``       448 of 448    100.0 %  198 of 198    100.0 %
 ``kp_parser``     122 of 122    100.0 %  78 of 78      100.0 %
 ``kp_pfc``        89 of 89      100.0 %  28 of 28      100.0 %
+``kp_pfc_rx``     50 of 50      100.0 %  14 of 14      100.0 %
 ``kp_qpctx``      186 of 186    100.0 %  75 of 75      100.0 %
 ``kp_sched``      217 of 217    100.0 %  60 of 60      100.0 %
 ``lib``           104 of 104    100.0 %  48 of 48      100.0 %
-whole             2621 of 2621  100.0 %  1062 of 1062  100.0 %
+whole             2713 of 2713  100.0 %  1100 of 1100  100.0 %
 ================  ============  =======  ============  =======
 
-All 155 cover points reached their minimum. The holes of the previous
+All 174 cover points reached their minimum. The holes of the previous
 release were closed by tests (the ingress abort after two cells, the ingress
 port disabled on a frame's last beat, a PFC refresh period shorter than a
 frame) and by removing logic that no input reaches (the zero fill of the
@@ -979,6 +983,8 @@ Not run
 
 No timing simulation of either layout was run, and the routed netlists were
 simulated without their delays. The netlists of the admission pipeline built
-alone were not checked, and the admission pipeline was not synthesized alone
-on the present RTL. The placement density of the KP4 layout was not tried on
-its own before the whole layout.
+alone were not checked. The placement density of the KP4 layout was not tried
+on its own before the whole layout. The clock-gate tables were written by the
+script of ``make cg-tables`` from the netlists of ``make synth-kp1`` and ``make
+synth-kp4``, not by the target itself, which synthesizes both builds again
+first. The gate-level traffic test sends no MAC control frame.
