@@ -41,6 +41,8 @@ endif
 # -O1 compiled the KP1 model in 60 % of the time of the default -Os, and ran it faster.
 # Models share Verilator's runtime objects through ccache where it is installed.
 # Empty models are built first so that the others find the runtime in the cache.
+# A built model keeps its executable and sources only: the precompiled headers and
+# objects are about 300 MB a model, and a CI run builds over forty models and copies.
 HAVE_CCACHE := $(if $(shell command -v ccache),yes)
 VERILATOR_MAKE_FLAGS := OPT_FAST=-O1 $(if $(HAVE_CCACHE),OBJCACHE=ccache)
 VERILATOR_PRIME := $(if $(HAVE_CCACHE),$(BUILD)/verilator-runtime/obj/Vtop $(BUILD)/verilator-runtime-timing/obj/Vtop)
@@ -91,6 +93,7 @@ $(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV)
 	  -LDFLAGS "-Wl,-rpath,$$$$COCOTB_LIB_DIR -L$$$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
 	  $$$$COCOTB_SHARE/lib/verilator/verilator.cpp > $(BUILD)/$(1)/verilator/build.log 2>&1 && \
 	$$(MAKE) -s -C $$(@D) -f Vtop.mk $$(VERILATOR_MAKE_FLAGS) >> $(BUILD)/$(1)/verilator/build.log 2>&1 && touch $$@ && \
+	find $$(@D) -maxdepth 1 -type f \( -name '*.gch' -o -name '*.o' -o -name '*.a' \) -delete && \
 	{ echo '$$@:' $$$$(sed -e 's/^[^:]*://' $$(@D)/Vtop__ver.d); sed -e 's/^[^:]*://' $$(@D)/Vtop__ver.d | tr ' ' '\n' | sed -e '/^$$$$/d' -e 's/$$$$/:/'; } > $(BUILD)/$(1)/verilator/deps.mk || \
 	{ rm -f $$@; echo "build  $(1)  verilator  failed, see $(BUILD)/$(1)/verilator/build.log"; }
 
