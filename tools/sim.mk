@@ -95,7 +95,8 @@ $(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV)
 	$$(MAKE) -s -C $$(@D) -f Vtop.mk $$(VERILATOR_MAKE_FLAGS) >> $(BUILD)/$(1)/verilator/build.log 2>&1 && touch $$@ && \
 	find $$(@D) -maxdepth 1 -type f \( -name '*.gch' -o -name '*.o' -o -name '*.a' \) -delete && \
 	{ echo '$$@:' $$$$(sed -e 's/^[^:]*://' $$(@D)/Vtop__ver.d); sed -e 's/^[^:]*://' $$(@D)/Vtop__ver.d | tr ' ' '\n' | sed -e '/^$$$$/d' -e 's/$$$$/:/'; } > $(BUILD)/$(1)/verilator/deps.mk || \
-	{ rm -f $$@; echo "build  $(1)  verilator  failed, see $(BUILD)/$(1)/verilator/build.log"; }
+	{ rm -f $$@; echo "build  $(1)  verilator  failed, see $(BUILD)/$(1)/verilator/build.log, which ends:"; \
+	  tail -n 4 $(BUILD)/$(1)/verilator/build.log | cut -c 1-200 | sed -e 's/^/    /'; }
 
 -include $(BUILD)/$(1)/verilator/deps.mk
 endif
