@@ -874,6 +874,16 @@ cycles more, and a time of 0xFFFF works like any other. A write to
 ``PFC_RX_EN`` takes effect on ``tx_pause`` within 8 cycles of
 ``s_axil_bvalid`` of the write rising.
 
+A write to ``PFC_RX_RATE`` is in force from the cycle in which its
+``s_axil_bvalid`` rises. It changes the pace of the timers that run, which keep
+the part of a quantum they have counted, and no timer is loaded or stopped by
+it. With writes during a pause, the bounds take the following general form.
+Let S(x, y) be the sum of R over the cycles x + 1 to y, each with the R in
+force in that cycle. For T above zero, bit i is high in every cycle c from
+A + 8 in which S(A, c) is at most T x 131072, and low in every cycle c in
+which both S(A, c - 8) and S(A + 8, c) are at least (T + 1) x 131072. With one
+R throughout, these are the bounds above.
+
 Stuck pause watch
 -----------------
 
