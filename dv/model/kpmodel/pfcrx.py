@@ -3,10 +3,10 @@
 Cycle numbers follow one convention throughout. Cycle c ends at rising edge c, so a beat accepted in cycle A
 is taken at edge A, and a registered output set by edge e holds in cycle e + 1 and later.
 """
-import math
 from bisect import bisect_right
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 from fractions import Fraction
+from itertools import product
 
 PRIOS = 8
 CONTROL_TYPE = 0x8808
@@ -88,10 +88,121 @@ def quantum(rate):
     return Fraction(QUANTUM_SCALE, max(rate, 1))
 
 
-def pause_bounds(accept, time, rate):
-    """Last cycle that must be high and first cycle that must be low after a load, for time above zero."""
-    q = quantum(rate)
-    return math.floor(accept + time * q), math.ceil(accept + (time + 1) * q + SETTLE)
+def stored_rate(value):
+    """PFC_RX_RATE as the register holds it after a write of value."""
+    return max(value & 0x1FFFF, 1)
+
+
+class RateSchedule:
+    """PFC_RX_RATE of one port over the cycles, each value in force from its cycle until the next.
+
+    The first value also holds before its cycle. A write whose bvalid cycle is not known yet is pending: the
+    bounds then take the looser of the two cases, the value in force from the cycle the write was issued and
+    the write not there at all.
+    """
+
+    def __init__(self, rate, cycle=0):
+        self.cycles = [cycle]
+        self.rates = [max(rate, 1)]
+        self.pending = []
+        self.version = 0
+
+    def copy(self):
+        other = RateSchedule(self.rates[0], self.cycles[0])
+        other.cycles = list(self.cycles)
+        other.rates = list(self.rates)
+        return other
+
+    def set(self, cycle, rate):
+        """rate in force from cycle on, up to the next value already known."""
+        index = bisect_right(self.cycles, cycle)
+        if index and self.cycles[index - 1] == cycle:
+            self.rates[index - 1] = max(rate, 1)
+        else:
+            self.cycles.insert(index, cycle)
+            self.rates.insert(index, max(rate, 1))
+        self.version += 1
+
+    def add_pending(self, issued, rate):
+        entry = [issued, max(rate, 1)]
+        self.pending.append(entry)
+        self.version += 1
+        return entry
+
+    def settle(self, entry, cycle, rate=None):
+        self.pending.remove(entry)
+        self.set(cycle, entry[1] if rate is None else rate)
+
+    def variants(self):
+        """Schedules that the pending writes allow: each one in force from its issue cycle, or absent."""
+        if not self.pending:
+            return [self]
+        found = []
+        for choice in product((False, True), repeat=len(self.pending)):
+            other = self.copy()
+            for taken, (issued, rate) in zip(choice, self.pending):
+                if taken:
+                    other.set(issued, rate)
+            found.append(other)
+        return found
+
+    def rate_at(self, cycle):
+        return self.rates[max(bisect_right(self.cycles, cycle) - 1, 0)]
+
+    def _runs(self, start):
+        """Runs of one rate over the cycles from start + 1 on: first cycle, end (exclusive, None for the last)
+        and rate."""
+        first = start + 1
+        for index in range(max(bisect_right(self.cycles, first) - 1, 0), len(self.cycles)):
+            end = self.cycles[index + 1] if index + 1 < len(self.cycles) else None
+            yield first, end, self.rates[index]
+            first = end
+
+    def total(self, start, last):
+        """S(start, last): the sum of R over the cycles start + 1 to last."""
+        amount = 0
+        for first, end, rate in self._runs(start):
+            if first > last:
+                break
+            stop = last + 1 if end is None else min(end, last + 1)
+            amount += (stop - first) * rate
+        return amount
+
+    def within(self, start, amount):
+        """Last cycle y with S(start, y) at most amount."""
+        counted = 0
+        for first, end, rate in self._runs(start):
+            fits = (amount - counted) // rate
+            if end is None or fits < end - first:
+                return first - 1 + fits
+            counted += (end - first) * rate
+
+    def reach(self, start, amount):
+        """First cycle y from start with S(start, y) at least amount."""
+        if amount <= 0:
+            return start
+        counted = 0
+        for first, end, rate in self._runs(start):
+            needed = -(-(amount - counted) // rate)
+            if end is None or needed <= end - first:
+                return first - 1 + needed
+            counted += (end - first) * rate
+
+
+def pause_bounds(accept, time, rate, offset=0):
+    """Last cycle that must be high and first cycle that must be low after a load, for time above zero.
+
+    rate is a PFC_RX_RATE value or a RateSchedule. offset moves the settling cycles, and a bench that numbers
+    a value by the edge that sets it rather than by the cycle in which it holds takes -1.
+    """
+    settle = SETTLE + offset
+    schedules = rate.variants() if isinstance(rate, RateSchedule) else [RateSchedule(rate)]
+    paused = time * QUANTUM_SCALE
+    ended = (time + 1) * QUANTUM_SCALE
+    high_end = min(schedule.within(accept, paused) for schedule in schedules)
+    low_from = max(max(schedule.reach(accept, ended) + settle, schedule.reach(accept + settle, ended))
+                   for schedule in schedules)
+    return high_end, low_from
 
 
 def stuck_window(rise, limit, tick_div):
@@ -104,6 +215,17 @@ class Load:
     cycle: int
     time: int
     rate: int
+    schedule: RateSchedule = field(default=None, repr=False, compare=False)
+
+    def bounds(self):
+        """pause_bounds of the load under its port's rate schedule as now known."""
+        if self.schedule is None:
+            return pause_bounds(self.cycle, self.time, self.rate)
+        cached = getattr(self, "_cached", None)
+        if cached is None or cached[0] is not self.schedule or cached[1] != self.schedule.version:
+            cached = (self.schedule, self.schedule.version, pause_bounds(self.cycle, self.time, self.schedule))
+            self._cached = cached
+        return cached[2]
 
 
 class PauseTimers:
@@ -113,7 +235,8 @@ class PauseTimers:
     the one before the load where that cannot change: a timer that must be running and is loaded with time T
     above zero runs throughout, so it must stay running up to A + T x Q, and a stopped timer loaded with 0
     stays stopped. A write of PFC_RX_EN may show from the cycle it is issued and has shown by its bvalid cycle
-    plus 8. PFC_RX_RATE is read at each load, so a test changes it only with no timer running.
+    plus 8. Each port keeps a RateSchedule of PFC_RX_RATE, and every bound of its loads is taken from it, so a
+    write in the middle of a pause moves the bounds of the timers that run.
     """
 
     def __init__(self, num_ports, rate=None):
@@ -125,21 +248,61 @@ class PauseTimers:
         """A block reset whose rst_n fell in cycle."""
         self.reset_cycle = cycle
         self.rate = [self.default_rate] * self.num_ports
+        self.rates = [RateSchedule(self.default_rate, cycle) for _ in range(self.num_ports)]
         self.loads = [[[] for _ in range(PRIOS)] for _ in range(self.num_ports)]
         self.load_cycles = [[[] for _ in range(PRIOS)] for _ in range(self.num_ports)]
         # [issued, settled, value]: a write may show from issued and has shown by settled
         self.enables = [[[cycle, cycle, 0]] for _ in range(self.num_ports)]
         self.boundaries = {cycle}
 
-    def set_rate(self, port, rate):
-        self.rate[port] = max(rate & 0x1FFFF, 1)
+    def set_rate(self, port, rate, cycle=None):
+        """PFC_RX_RATE of the port holds rate from cycle on.
+
+        Without a cycle the value is taken to be in force once every bound of the port has ended, which is right
+        where no timer of the port runs."""
+        self.rate[port] = stored_rate(rate)
+        self.rates[port].set(self.idle_from(port) if cycle is None else cycle, self.rate[port])
+        self._rate_moved(port)
+
+    def write_rate(self, port, issued, bvalid, value):
+        """A PFC_RX_RATE write issued in cycle issued whose bvalid rose in cycle bvalid, or is still to rise (None).
+
+        Returns the entry for settle_rate."""
+        self.rate[port] = stored_rate(value)
+        entry = (port, self.rates[port].add_pending(issued, self.rate[port]))
+        if bvalid is not None:
+            self.settle_rate(entry, bvalid)
+        self._rate_moved(port)
+        return entry
+
+    def settle_rate(self, entry, bvalid, value=None):
+        """The write's bvalid cycle, with the value stored if it differs from the one written."""
+        port, pending = entry
+        if value is not None:
+            self.rate[port] = stored_rate(value)
+        self.rates[port].settle(pending, bvalid, None if value is None else self.rate[port])
+        self._rate_moved(port)
+
+    def idle_from(self, port):
+        """First cycle whose PFC_RX_RATE no bound of the port's loads depends on."""
+        end = self.reset_cycle
+        for loads in self.loads[port]:
+            if loads:
+                entry = loads[-1]
+                end = max(end, entry.bounds()[1] if entry.time else entry.cycle + SETTLE)
+        return end + 1
+
+    def _rate_moved(self, port):
+        for loads in self.loads[port]:
+            for entry in loads[-(SETTLE + 1):]:
+                self.boundaries.update(self.load_points(entry))
 
     @staticmethod
     def load_points(entry):
         """Cycles from which a load's own bound may change."""
         points = [entry.cycle, entry.cycle + SETTLE]
         if entry.time:
-            high_end, low_from = pause_bounds(entry.cycle, entry.time, entry.rate)
+            high_end, low_from = entry.bounds()
             points += [high_end + 1, low_from]
         return points
 
@@ -148,7 +311,7 @@ class PauseTimers:
         for prio in range(PRIOS):
             if not enables >> prio & 1:
                 continue
-            entry = Load(accept, times[prio], self.rate[port])
+            entry = Load(accept, times[prio], self.rates[port].rate_at(accept), self.rates[port])
             self.loads[port][prio].append(entry)
             self.load_cycles[port][prio].append(accept)
             self.boundaries.update(self.load_points(entry))
@@ -197,14 +360,14 @@ class PauseTimers:
         entry = loads[count - 1]
         if cycle < entry.cycle + SETTLE:
             before = self.timer(port, prio, cycle, count - 1)
-            if entry.time and before == HIGH and cycle <= pause_bounds(entry.cycle, entry.time, entry.rate)[0]:
+            if entry.time and before == HIGH and cycle <= entry.bounds()[0]:
                 return HIGH
             if not entry.time and before == LOW:
                 return LOW
             return EITHER
         if not entry.time:
             return LOW
-        high_end, low_from = pause_bounds(entry.cycle, entry.time, entry.rate)
+        high_end, low_from = entry.bounds()
         if cycle <= high_end:
             return HIGH
         if cycle >= low_from:

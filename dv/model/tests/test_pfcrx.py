@@ -230,3 +230,144 @@ def test_pfc_wire_layout():
     assert wire[12:14] == b"\x88\x08" and wire[14:16] == b"\x01\x01"
     assert struct.unpack(">H", wire[16:18])[0] == 0x1A5
     assert struct.unpack(">8H", wire[18:34]) == TIMES
+
+
+def per_cycle_bounds(accept, time, changes, horizon):
+    """High and low cycles of one load by the sum of R taken cycle by cycle, up to horizon.
+
+    changes lists (cycle, rate) in order, each rate in force from its cycle, the first one also before it."""
+    rates = [changes[0][1]] * (horizon + 1)
+    for start, rate in changes:
+        for cycle in range(max(start, 0), horizon + 1):
+            rates[cycle] = rate
+    prefix = [0] * (horizon + 1)
+    for cycle in range(1, horizon + 1):
+        prefix[cycle] = prefix[cycle - 1] + rates[cycle]
+
+    def total(first, last):
+        return prefix[last] - prefix[first] if last > first else 0
+
+    paused = time * 131072
+    ended = (time + 1) * 131072
+    high = [c for c in range(accept + 8, horizon + 1) if total(accept, c) <= paused]
+    low = [c for c in range(accept, horizon + 1) if total(accept, c - 8) >= ended and total(accept + 8, c) >= ended]
+    return high, low
+
+
+def schedule_of(changes):
+    schedule = pfcrx.RateSchedule(changes[0][1], changes[0][0])
+    for cycle, rate in changes[1:]:
+        schedule.set(cycle, rate)
+    return schedule
+
+
+@pytest.mark.parametrize("rate", [1, 2, 2500, 9000, 19200, 43691, 65536, 76800, 100000, 131071])
+def test_one_rate_gives_one_quantum(rate):
+    q = Fraction(131072, rate)
+    for accept in (0, 17, 1000):
+        for time in (1, 2, 3, 75, 300, 0x8000, 0xFFFF):
+            wanted = (math.floor(accept + time * q), math.ceil(accept + (time + 1) * q + 8))
+            assert pause_bounds(accept, time, rate) == wanted
+            assert pause_bounds(accept, time, pfcrx.RateSchedule(rate, -5)) == wanted
+
+
+def test_rate_doubled_by_hand():
+    # 9 cycles at 76,800 count 691,200 of the 1,310,720 that 10 quanta take, and 4 more at 153,600 reach
+    # 1,305,600; 11 quanta are reached 5 cycles after the change, and from A + 8 at 76,800 once and 153,600
+    # nine times
+    schedule = schedule_of([(0, 76800), (1010, 153600)])
+    assert schedule.total(1000, 1013) == 1305600
+    assert pause_bounds(1000, 10, schedule) == (1013, 1022)
+    assert pause_bounds(1000, 10, 76800) == (1017, 1027)
+
+
+CHANGES = {
+    "doubled": [(0, 76800), (1010, 153600)],
+    "quarter": [(0, 76800), (1006, 19200)],
+    "fast then back": [(0, 19200), (1020, 76800), (1031, 19200)],
+    "slow then fast": [(0, 76800), (1003, 19200), (1012, 131071)],
+    "before the load": [(0, 19200), (990, 65536)],
+    "in cycle A": [(0, 76800), (1000, 38400)],
+    "in cycle A + 1": [(0, 76800), (1001, 38400)],
+    "in cycle A + 8": [(0, 76800), (1008, 153600)],
+    "inside the last 8 cycles": [(0, 76800), (1014, 19200)],
+    "to the minimum": [(0, 76800), (1005, 1)],
+    "from the minimum": [(0, 1), (1200, 76800)],
+    "three in a row": [(0, 76800), (1004, 19200), (1005, 131071), (1006, 2500)],
+}
+
+
+@pytest.mark.parametrize("name", sorted(CHANGES))
+@pytest.mark.parametrize("time", [1, 2, 7, 10])
+def test_schedule_against_cycle_sums(name, time):
+    changes = CHANGES[name]
+    accept = 1000
+    schedule = schedule_of(changes)
+    high_end, low_from = pause_bounds(accept, time, schedule)
+    horizon = low_from + 40
+    high, low = per_cycle_bounds(accept, time, changes, horizon)
+    assert high == list(range(accept + 8, high_end + 1))
+    assert low == list(range(low_from, horizon + 1))
+    if len(changes) == 1 or all(cycle <= accept for cycle, _ in changes):
+        assert (high_end, low_from) == pause_bounds(accept, time, changes[-1][1])
+    assert schedule.total(accept, horizon) == sum(schedule.rate_at(cycle) for cycle in range(accept + 1, horizon + 1))
+
+
+def test_pending_rate_write_is_loose():
+    timers = PauseTimers(4)
+    timers.write_enable(3, 0, 0, 0xFF)
+    timers.load(3, 1000, 0x01, [10] + [0] * 7)
+    entry = timers.write_rate(3, 1005, None, 38400)
+    slow = pause_bounds(1000, 10, 19200)
+    fast = pause_bounds(1000, 10, schedule_of([(0, 19200), (1005, 38400)]))
+    assert fast[0] < slow[0] and fast[1] < slow[1]
+    assert timers.expect(3, 0, fast[0]) == HIGH
+    assert timers.expect(3, 0, fast[0] + 1) == EITHER
+    assert timers.expect(3, 0, slow[1] - 1) == EITHER
+    assert timers.expect(3, 0, slow[1]) == LOW
+    # 9 cycles at 19,200 and 29 at 38,400 stay within 10 quanta; 11 quanta are reached at 1043 from A and at
+    # 1047 from A + 8
+    timers.settle_rate(entry, 1010)
+    assert timers.rates[3].pending == [] and timers.rate[3] == 38400
+    assert timers.last_load(3, 0).bounds() == (1038, 1051)
+    assert timers.expect(3, 0, 1038) == HIGH and timers.expect(3, 0, 1039) == EITHER
+    assert timers.expect(3, 0, 1050) == EITHER and timers.expect(3, 0, 1051) == LOW
+    # the field holds 17 bits
+    timers.set_rate(3, 153600, 2000)
+    assert timers.rate[3] == 153600 & 0x1FFFF
+
+
+def test_rate_write_moves_running_timers_only():
+    timers = PauseTimers(4)
+    timers.write_enable(1, 0, 0, 0xFF)
+    timers.write_enable(2, 0, 0, 0xFF)
+    timers.load(1, 500, 0x04, [0, 0, 40, 0, 0, 0, 0, 0])
+    timers.load(2, 500, 0x04, [0, 0, 40, 0, 0, 0, 0, 0])
+    timers.set_rate(1, 0, 600)
+    assert timers.rate[1] == 1 and timers.rates[1].rate_at(600) == 1
+    high_end, low_from = timers.last_load(1, 2).bounds()
+    assert high_end == 500 + math.floor((40 * 131072 - 99 * 19200) / 1) + 99
+    assert timers.last_load(2, 2).bounds() == pause_bounds(500, 40, 19200)
+    assert timers.expect(1, 2, high_end) == HIGH and timers.expect(1, 2, 1000) == HIGH
+    assert timers.expect(2, 2, 1000) == LOW
+    assert high_end + 1 in timers.boundaries and low_from in timers.boundaries
+    # a reset puts the reset value back
+    timers.reset(5000)
+    assert timers.rate[1] == 19200 and timers.rates[1].rate_at(6000) == 19200
+
+
+def test_rate_without_cycle_after_the_pause():
+    timers = PauseTimers(1)
+    timers.write_enable(0, 0, 0, 0xFF)
+    timers.load(0, 100, 0x02, [0, 20, 0, 0, 0, 0, 0, 0])
+    before = timers.last_load(0, 1).bounds()
+    timers.set_rate(0, 38400)
+    assert timers.last_load(0, 1).bounds() == before
+    timers.load(0, 400, 0x02, [0, 20, 0, 0, 0, 0, 0, 0])
+    assert timers.last_load(0, 1).bounds() == pause_bounds(400, 20, 38400)
+
+
+def test_bounds_one_edge_earlier():
+    for rate in (65536, 76800, 19200):
+        high_end, low_from = pause_bounds(40, 6, rate)
+        assert pause_bounds(40, 6, rate, offset=-1) == (high_end, low_from - 1)
