@@ -18,8 +18,9 @@ Classification
 
 Timers
     PauseTimers(num_ports) answers expect(port, prio, cycle) with HIGH, LOW or EITHER from the loads, the
-    PFC_RX_EN writes and the resets. pause_bounds(A, T, rate) and stuck_window(rise, limit, tick_div) give the
-    bounds of one load and of the stuck watch. Cycle c ends at rising edge c (env.edge_index), so a beat
+    PFC_RX_EN and PFC_RX_RATE writes and the resets. pause_bounds(A, T, rate) and stuck_window(rise, limit,
+    tick_div) give the bounds of one load and of the stuck watch, where rate is a value or a port's schedule
+    (timers.rates[port]). Cycle c ends at rising edge c (env.edge_index), so a beat
     accepted in cycle A is taken at edge A, and a value set by edge e holds from cycle e + 1.
 
 NIC transmit
@@ -257,9 +258,13 @@ class PfcRx:
         return self.last_bvalid
 
     async def write_rate(self, port, value):
-        """Writes PFC_RX_RATE of the port; do it with no timer of the port running."""
-        await self.env.write(regs.port_reg(port, regs.P_PFC_RX_RATE), value)
-        self.timers.set_rate(port, self.env.model.regs[regs.port_reg(port, regs.P_PFC_RX_RATE)])
+        """Writes PFC_RX_RATE of the port, in force from the bvalid cycle of the write, which it returns."""
+        addr = regs.port_reg(port, regs.P_PFC_RX_RATE)
+        entry = self.timers.write_rate(port, self.env.edge_index() + 1, None, value)
+        await self.env.write(addr, value)
+        self.timers.settle_rate(entry, self.last_bvalid, self.env.model.regs[addr])
+        self.nic.poke()
+        return self.last_bvalid
 
     async def set_mac(self, port, address):
         """The port's MAC address as a 48-bit number, destination byte 0 in bits 47:40."""
@@ -280,7 +285,7 @@ class PfcRx:
         return quantum(self.timers.rate[port])
 
     def bounds(self, port, accept, time):
-        return pause_bounds(accept, time, self.timers.rate[port])
+        return pause_bounds(accept, time, self.timers.rates[port])
 
     async def wait_idle(self, port=None, limit=None):
         """Waits until every timer of the port (or of all ports) must have stopped."""
@@ -290,8 +295,7 @@ class PfcRx:
             for prio in range(PRIOS):
                 load = self.timers.last_load(index, prio)
                 if load is not None:
-                    end = max(end, pause_bounds(load.cycle, load.time, load.rate)[1] if load.time else
-                              load.cycle + SETTLE)
+                    end = max(end, load.bounds()[1] if load.time else load.cycle + SETTLE)
         wait = end - self.env.edge_index() + 2
         if limit is not None and wait > limit:
             self.env.error(f"timers run {wait} cycles more, beyond the test's limit of {limit}")
