@@ -865,12 +865,15 @@ throughout.
   frame loads the timer again.
 * For T of zero, bit i is low in cycle A + 8 and later.
 * A later frame that loads the timer replaces these bounds with its own from its
-  own cycle A. When it reloads a timer that runs with a time above zero, bit i
-  does not fall between the two pauses: it stays high from the first pause
-  through cycle A + T x Q of the later frame.
+  own cycle A. When its cycle A is no later than the last cycle in which the
+  earlier pause must be high, and its time is above zero, bit i does not fall
+  between the two pauses: it stays high from the first pause through cycle
+  A + T x Q of the later frame. A later frame that ends after that cycle can
+  find the bit low for a few cycles before its own pause shows.
 
-So a pause lasts no less than the time asked and at most one quantum and 8
-cycles more, and a time of 0xFFFF works like any other. A write to
+So the priority is held until at least the time asked has passed since cycle A,
+and for at most one quantum and 8 cycles more, and a time of 0xFFFF works like
+any other. A write to
 ``PFC_RX_EN`` takes effect on ``tx_pause`` within 8 cycles of
 ``s_axil_bvalid`` of the write rising.
 
@@ -881,8 +884,8 @@ it. With writes during a pause, the bounds take the following general form.
 Let S(x, y) be the sum of R over the cycles x + 1 to y, each with the R in
 force in that cycle. For T above zero, bit i is high in every cycle c from
 A + 8 in which S(A, c) is at most T x 131072, and low in every cycle c in
-which both S(A, c - 8) and S(A + 8, c) are at least (T + 1) x 131072. With one
-R throughout, these are the bounds above.
+which S(A + 1, c - 7) is at least (T + 1) x 131072. With one R throughout,
+these are the bounds above.
 
 Stuck pause watch
 -----------------
@@ -894,7 +897,11 @@ more than ``PFC_RX_LIMIT`` ticks sets its bit of ``PFC_RX_STUCK`` and raises
 the ``PFC_RX_STUCK`` interrupt cause, once for each unbroken pause. Counted from
 the cycle in which the bit of ``tx_pause`` rises, the status bit is set no
 earlier than ``PFC_RX_LIMIT x TICK_DIV`` cycles and no later than
-``(PFC_RX_LIMIT + 2) x TICK_DIV + 8`` cycles. Clearing the status bit while
+``(PFC_RX_LIMIT + 2) x TICK_DIV + 8`` cycles, where a ``TICK_DIV`` of 0
+counts as 1 because the tick then comes in every cycle. The window holds while
+``PFC_RX_LIMIT`` and ``TICK_DIV`` keep their values from the rise. A write of
+``PFC_RX_LIMIT`` during a pause is compared with the ticks already counted, so
+a limit that the pause has passed sets the bit at the next tick. Clearing the status bit while
 the pause goes on leaves it clear until the priority is released and is stuck
 again. Software can then clear the priority's bit of ``PFC_RX_EN``.
 
@@ -911,11 +918,15 @@ usual.
 The Q-Channel denies a stop while any pause timer of any port runs, whatever
 ``PFC_RX_EN`` holds, because a stopped clock would hold ``tx_pause`` high past
 the time asked, and ``qactive`` is high while a timer runs. A stop is accepted
-with no timer running even when pause reception is enabled. A PFC frame that
-then arrives waits in the MAC, and ``qactive`` rises from its ``tvalid``. Once
-the clock controller raises ``qreqn``, the frame's ``tx_pause`` bits are high
-within 16 cycles of the first rising edge of ``clk`` at which ``qreqn`` is
-high, on both builds. That bound is the synchronizer, the return to run, the
+with no timer running even when pause reception is enabled. A request may also
+be denied in the cycle after the last timer stops and while a pause event is on
+its way from the MAC to the timers, an event with every time 0 included. A PFC
+frame that arrives during an accepted stop waits in the MAC, and ``qactive``
+rises from its ``tvalid``. Once the clock controller raises ``qreqn``, the
+frame's ``tx_pause`` bits are high within 16 cycles of the first rising edge of
+``clk`` at which ``qreqn`` is high, on both builds, when that frame is the
+first that the MAC offers after the stop and its beats are offered in back-to-back
+cycles. That bound is the synchronizer, the return to run, the
 frame's beats and the 8 cycles above, and it is added to the clock
 controller's own wake time in the partner's delay budget.
 
