@@ -257,3 +257,15 @@ top_kp4_pfc_rx.SOURCES := rtl/kp4.f
 top_kp4_pfc_rx.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_pfc_rx.MODULE := test_top_pfc_rx
 top_kp4_pfc_rx.PARTS := time_max
+
+# seeded random control and data frames on every port with PFC_RX_EN and MAC address writes, on both builds,
+# on Verilator only because the MAC driver and the tx_pause monitor step every cycle in Python
+TESTS += top_pfc_rx_random top_kp4_pfc_rx_random
+top_pfc_rx_random.TOP := kp_top
+top_pfc_rx_random.SOURCES := rtl/kp1.f
+top_pfc_rx_random.PARAMS := NUM_PORTS=1 MAC_W=512
+top_pfc_rx_random.MODULE := test_top_pfc_rx_random
+top_kp4_pfc_rx_random.TOP := kp_top
+top_kp4_pfc_rx_random.SOURCES := rtl/kp4.f
+top_kp4_pfc_rx_random.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_pfc_rx_random.MODULE := test_top_pfc_rx_random

@@ -1,0 +1,584 @@
+import math
+import os
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from kpenv import packets, regs, watchdog
+from kpmac import WIRE_OVERHEAD, FrameQueue, wire_record
+from kprate import KINDS, QPNS, WIRE_100G, WIRE_25G, build_frame
+from kprx import (ACTED, CONSUMED, DATA, FCS, MAX_TIME, PFC_DST, PRIOS, RUNT, SETTLE, PfcRxEnv, control_frame,
+                  mac_string, pause_frame, pfc_frame, quantum)
+
+UNKNOWN_QPN = 0x000D07
+PFC_DST_VALUE = 0x0180C2000001
+WRONG_FIXED = ("01:80:c2:00:00:00", "01:80:c2:00:00:02", "01:80:c2:00:00:03", "ff:ff:ff:ff:ff:ff",
+               "81:80:c2:00:00:01")
+UNKNOWN_OPCODES = (0x0000, 0x0002, 0x0003, 0x0100, 0x0102, 0x0201, 0x1101, 0xFFFF)
+# frames queued ahead on a port, enough for one-beat frames back to back between two looks
+QUEUE_AHEAD = 8
+LOOK_CYCLES = 4
+# a burst of data frames at the full beat rate stays under these bytes, well inside the burst tolerance
+DATA_BURST_BYTES = 2000
+# PFC_RX_PAUSE is compared only when the port's tx_pause held still this long before the read
+PAUSE_READ_MARGIN = 8
+MAC_QUIET = 16
+# a refresh is aimed only at a pause that ends this soon, so that the port idles little
+REFRESH_REACH = 3000
+# pauses are drawn to end by the last cycle of stimulus, and frames queued by then start within this many cycles
+TAIL_CYCLES = 20000
+
+
+@dataclass
+class Case:
+    """Stimulus weights and the length of one case, in cycles of the MAC stimulus on each build."""
+    cycles: dict
+    data: float
+    refresh: float
+    enable_period: tuple
+    mac_period: tuple
+    align_period: tuple
+    long_times: float
+    gap_long: float
+
+
+MIXED = Case(cycles={1: 60000, 4: 40000}, data=0.5, refresh=0.05, enable_period=(300, 3000),
+             mac_period=(2000, 8000), align_period=(1500, 5000), long_times=0.1, gap_long=0.03)
+STORM = Case(cycles={1: 40000, 4: 30000}, data=0.15, refresh=0.15, enable_period=(80, 600),
+             mac_period=(1500, 5000), align_period=(600, 2000), long_times=0.03, gap_long=0.01)
+LONG = Case(cycles={1: 125000, 4: 60000}, data=0.35, refresh=0.05, enable_period=(2000, 9000),
+            mac_period=(4000, 15000), align_period=(3000, 9000), long_times=0.4, gap_long=0.1)
+
+
+class PacedQueue(FrameQueue):
+    """Frame queue that hands the driver each frame's own idle gap."""
+
+    def __init__(self, driver, port):
+        super().__init__(driver, port)
+        self.gap = 0
+
+    def __call__(self, port, cycle):
+        record = super().__call__(port, cycle)
+        if record is not None:
+            self.gap = getattr(record, "gap", 0)
+        return record
+
+
+class Tally:
+    """Counters of one port by the rules of the control frame table, from the frames as they were drawn."""
+
+    def __init__(self):
+        self.counts = {"RX_FRAMES": 0, "DROP_RUNT": 0, "DROP_FCS": 0, "PFC_RX_FRAMES": 0, "CTRL_DISCARD": 0}
+        for prio in range(PRIOS):
+            self.counts[f"PFC_RX_XOFF{prio}"] = 0
+
+    def add(self, kind, enables=0, times=(), data_drop=None):
+        if kind == DATA:
+            self.counts["RX_FRAMES"] += 1
+            if data_drop:
+                self.counts[data_drop] += 1
+        elif kind == RUNT:
+            self.counts["DROP_RUNT"] += 1
+        elif kind == FCS:
+            self.counts["DROP_FCS"] += 1
+        elif kind == CONSUMED:
+            self.counts["CTRL_DISCARD"] += 1
+        else:
+            self.counts["PFC_RX_FRAMES"] += 1
+            for prio in range(PRIOS):
+                if enables >> prio & 1 and times[prio]:
+                    self.counts[f"PFC_RX_XOFF{prio}"] += 1
+
+
+class RandomRx:
+    """One seeded case: random frames on every port, register writes during them, and the checks at the end."""
+
+    def __init__(self, dut, name, case):
+        self.dut = dut
+        self.name = name
+        self.case = case
+        self.seed = cocotb.RANDOM_SEED
+        self.rng = random.Random(self.seed)
+        self.env = PfcRxEnv(dut, seed=self.seed)
+        env = self.env
+        self.num_ports = env.num_ports
+        self.beat_bytes = env.driver.beat_bytes
+        self.wire_rate = WIRE_100G if self.num_ports == 1 else WIRE_25G
+        self.quantum = quantum(env.rx.timers.rate[0])
+        for port in range(self.num_ports):
+            queue = PacedQueue(env.driver, port)
+            env.mac_queues[port] = queue
+            env.driver.set_source(port, queue)
+            env.driver.gap[port] = lambda queue=queue: queue.gap
+        env.keep_delivered = True
+        self.tally = [Tally() for _ in range(self.num_ports)]
+        self.records = []
+        self.control_bodies = set()
+        self.kinds = {}
+        self.index = 0
+        self.debt = [0.0] * self.num_ports
+        self.mac = [0] * self.num_ports
+        self.mac_new = [None] * self.num_ports
+        self.mac_old = [[] for _ in range(self.num_ports)]
+        self.mac_used = {0}
+        self.mac_hold = [False] * self.num_ports
+        self.align_hold = False
+        self.stop = None
+        self.pause_end = None
+        self.writes = {"PFC_RX_EN": 0, "MAC": 0, "PFC_RX_PAUSE reads": 0, "aligned": 0}
+
+    # draws
+    def draw_time(self):
+        """A pause time weighted toward 0, 1 and small values; a long one only if it ends before the case does."""
+        rng = self.rng
+        room = math.floor((self.stop - self.env.edge_index()) / self.quantum) - 1
+        pick = rng.random()
+        if pick < 0.25:
+            time = 0
+        elif pick < 0.35:
+            time = 1
+        elif pick < 0.65:
+            time = rng.randint(2, 40)
+        elif pick < 1 - self.case.long_times:
+            time = rng.randint(41, 800)
+        elif pick < 1 - self.case.long_times / 4:
+            time = rng.randint(801, MAX_TIME - 1)
+        else:
+            time = MAX_TIME
+        if time > room:
+            time = rng.randint(0, max(min(room, 40), 0))
+        return time
+
+    def draw_enables(self):
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.25:
+            return 1 << rng.randrange(PRIOS)
+        if pick < 0.4:
+            return 0xFF
+        if pick < 0.45:
+            return 0
+        if pick < 0.55:
+            return rng.randint(0, 0xFF) << 8 | rng.choice((0, 0xFF))
+        return rng.randint(0, 0xFFFF)
+
+    def draw_times(self, enables):
+        # times of priorities outside the vector are noise, 0xFFFF included, and must load nothing
+        return [self.draw_time() if enables >> prio & 1 else self.rng.choice((0, 1, MAX_TIME, self.rng.randint(
+            0, MAX_TIME))) for prio in range(PRIOS)]
+
+    def own_dst(self, port):
+        return mac_string(self.mac[port])
+
+    def wrong_dst(self, port):
+        """A destination that is neither the PFC address nor the port's address, old or about to be written."""
+        rng = self.rng
+        avoid = {self.mac[port], PFC_DST_VALUE}
+        if self.mac_new[port] is not None:
+            avoid.add(self.mac_new[port])
+        choices = [int.from_bytes(bytes.fromhex(text.replace(":", "")), "big") for text in WRONG_FIXED]
+        choices += self.mac_old[port][-4:]
+        choices += [self.mac[other] for other in range(self.num_ports) if other != port]
+        choices.append(self.mac[port] ^ (1 << rng.randrange(48)))
+        choices.append(rng.getrandbits(48))
+        choices = [value for value in choices if value not in avoid]
+        return mac_string(rng.choice(choices))
+
+    def pfc_dst(self, port):
+        if self.mac_hold[port] or self.rng.random() < 0.6:
+            return PFC_DST, False
+        return self.own_dst(port), True
+
+    def next_index(self):
+        self.index += 1
+        return self.index
+
+    def data_frame(self, port):
+        """A data frame with its intended counters: RoCEv2 and other frames of random sizes, a few with errors."""
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.35:
+            length = rng.randint(64, 128)
+        elif pick < 0.9:
+            length = rng.randint(129, 1518)
+        elif pick < 0.95:
+            length = rng.randint(1519, 9216)
+        else:
+            length = rng.choice((64, 65, 127, 128, 129, 192))
+        pick = rng.random()
+        drop = None
+        fcs_error = False
+        if pick < 0.04:
+            wire = packets.with_fcs(packets.raw_l2(rng.randint(20, 59), seed=self.next_index()))
+            kind, drop = "data runt", "DROP_RUNT"
+        elif pick < 0.08:
+            wire = packets.with_fcs(packets.roce_sized(UNKNOWN_QPN, max(length, 80) - 4, psn=self.next_index()))
+            kind = "roce unknown qp"
+        elif pick < 0.12:
+            wire = build_frame(rng.choice(KINDS), length, self.next_index(), rng)
+            fcs_error, kind, drop = True, "data fcs", "DROP_FCS"
+        elif pick < 0.18:
+            times = [rng.randint(0, MAX_TIME) for _ in range(PRIOS)]
+            wire = pfc_frame(times, enables=0xFF, tag=(rng.randint(0, 7), rng.randint(1, 4094)),
+                             length=rng.choice((64, 64, 68, 128)))
+            kind = "tagged 0x8808"
+        else:
+            shape = rng.choice(KINDS)
+            wire = build_frame(shape, length, self.next_index(), rng)
+            kind = shape[0]
+        return wire, fcs_error, kind, DATA, drop
+
+    def control(self, port):
+        """A control frame with its class by the table: acted on, consumed, runt or FCS error."""
+        rng = self.rng
+        pick = rng.random()
+        enables = 0
+        times = ()
+        fcs_error = False
+        own = False
+        if pick < 0.55:
+            enables = self.draw_enables()
+            times = self.draw_times(enables)
+            dst, own = self.pfc_dst(port)
+            wire, kind, row = pfc_frame(times, enables=enables, dst=dst), "pfc", ACTED
+        elif pick < 0.62:
+            enables = self.draw_enables()
+            wire = pfc_frame(self.draw_times(enables), enables=enables, dst=self.wrong_dst(port))
+            kind, row = "pfc wrong address", CONSUMED
+        elif pick < 0.68:
+            dst, own = self.pfc_dst(port)
+            wire = pfc_frame([rng.randint(1, 200)] * PRIOS, dst=dst, length=rng.choice((65, 68, 68, 72, 128)))
+            kind, row = "pfc too long", CONSUMED
+        elif pick < 0.75:
+            dst, own = self.pfc_dst(port)
+            wire = pause_frame(rng.choice((0, 1, rng.randint(0, MAX_TIME), MAX_TIME)), dst=dst)
+            kind, row = "802.3x pause", CONSUMED
+        elif pick < 0.82:
+            dst, own = self.pfc_dst(port)
+            payload = bytes(rng.getrandbits(8) for _ in range(18))
+            wire = control_frame(rng.choice(UNKNOWN_OPCODES), payload, dst=dst,
+                                 length=rng.choice((64, 64, 64, 100, 300)))
+            kind, row = "unknown opcode", CONSUMED
+        elif pick < 0.9:
+            enables = self.draw_enables()
+            dst, own = self.pfc_dst(port)
+            fcs_error = rng.random() < 0.2
+            wire = pfc_frame(self.draw_times(enables), enables=enables, dst=dst, length=rng.randint(18, 63),
+                             bad_fcs=fcs_error)
+            kind, row = "runt", RUNT
+            enables = 0
+        else:
+            enables = self.draw_enables()
+            dst, own = self.pfc_dst(port)
+            wire = pfc_frame(self.draw_times(enables), enables=enables, dst=dst, bad_fcs=True,
+                             length=rng.choice((64, 64, 64, 68)))
+            fcs_error, kind, row = True, "pfc fcs error", FCS
+            enables = 0
+        return wire, fcs_error, kind, row, enables, times, own
+
+    def data_gap(self, port, wire):
+        """Idle cycles after a data frame that hold its port to the line rate, after a short burst at most."""
+        beats = -(-len(wire) // self.beat_bytes)
+        self.debt[port] += float((len(wire) + WIRE_OVERHEAD) / self.wire_rate) - beats
+        if self.rng.random() < 0.4 and self.debt[port] * float(self.wire_rate) < DATA_BURST_BYTES:
+            return 0
+        gap = max(math.ceil(self.debt[port]), 0)
+        self.debt[port] = 0.0
+        return gap
+
+    def draw_gap(self):
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.65:
+            return 0
+        if pick < 0.85:
+            return rng.randint(1, 3)
+        if pick < 1 - self.case.gap_long:
+            return rng.randint(4, 40)
+        return rng.randint(100, 2000)
+
+    # queueing
+    def queue(self, port, wire, fcs_error, kind, row, enables=0, times=(), own=False, drop=None, gap=0,
+              not_before=None):
+        record = wire_record(wire, port, fcs_error)
+        record.gap = gap
+        record.not_before = not_before
+        record.kind = kind
+        record.row = row
+        record.own = own
+        self.env.mac_queues[port].append(record)
+        self.records.append(record)
+        self.kinds[kind] = self.kinds.get(kind, 0) + 1
+        self.tally[port].add(row, enables, times, drop)
+        if row != DATA:
+            self.control_bodies.add(bytes(wire[:-4]))
+        return record
+
+    def queue_random(self, port):
+        if self.rng.random() < self.case.data:
+            wire, fcs_error, kind, row, drop = self.data_frame(port)
+            gap = self.data_gap(port, wire) + self.draw_gap()
+            self.queue(port, wire, fcs_error, kind, row, drop=drop, gap=gap)
+        else:
+            wire, fcs_error, kind, row, enables, times, own = self.control(port)
+            self.queue(port, wire, fcs_error, kind, row, enables, times, own, gap=self.draw_gap())
+
+    async def refresh(self, port):
+        """A PFC frame whose last beat lands within a few cycles of a running pause's end."""
+        env = self.env
+        queue = env.mac_queues[port]
+        while not queue.idle():
+            await ClockCycles(self.dut.clk, 2)
+        now = env.edge_index()
+        beats = -(-64 // self.beat_bytes)
+        candidates = []
+        for prio in range(PRIOS):
+            load = env.rx.timers.last_load(port, prio)
+            if load is None or not load.time:
+                continue
+            end = math.floor(load.cycle + load.time * quantum(load.rate))
+            if now + beats + 4 < end < now + REFRESH_REACH:
+                candidates.append((prio, end))
+        if not candidates:
+            return False
+        prio, end = self.rng.choice(candidates)
+        enables = (1 << prio) | (self.draw_enables() & self.rng.choice((0, 0xFFFF)))
+        times = self.draw_times(enables)
+        if self.rng.random() < 0.8:
+            times[prio] = max(times[prio], 1)
+        dst, own = self.pfc_dst(port)
+        start = end + self.rng.randint(-12, 12) - beats + 1
+        self.queue(port, pfc_frame(times, enables=enables, dst=dst), False, "pfc refresh", ACTED, enables, times,
+                   own, gap=self.draw_gap(), not_before=max(start, now + 2))
+        return True
+
+    async def feed(self, port):
+        env = self.env
+        queue = env.mac_queues[port]
+        while env.edge_index() < self.stop:
+            if self.align_hold or len(queue.frames) >= QUEUE_AHEAD:
+                await ClockCycles(self.dut.clk, LOOK_CYCLES)
+                continue
+            if self.rng.random() < self.case.refresh / 4 and await self.refresh(port):
+                continue
+            self.queue_random(port)
+
+    # register writes during the traffic, one at a time, so that each bvalid belongs to its write
+    async def registers(self):
+        env = self.env
+        rng = self.rng
+        case = self.case
+        now = env.edge_index()
+        due = {"enable": now + rng.randint(*case.enable_period), "mac": now + rng.randint(*case.mac_period),
+               "read": now + rng.randint(200, 1500)}
+        if self.num_ports > 1:
+            due["align"] = now + rng.randint(*case.align_period)
+        while env.edge_index() < self.stop:
+            action, cycle = min(due.items(), key=lambda item: item[1])
+            now = env.edge_index()
+            if cycle > now:
+                await ClockCycles(self.dut.clk, cycle - now)
+            if env.edge_index() >= self.stop:
+                break
+            port = rng.randrange(self.num_ports)
+            if action == "enable":
+                value = rng.choice((0xFF, 0xFF, 0x00, rng.randint(0, 0xFF), rng.randint(0, 0xFFFFFFFF)))
+                await env.rx.write_enable(port, value)
+                self.writes["PFC_RX_EN"] += 1
+                due[action] = env.edge_index() + rng.randint(*case.enable_period)
+            elif action == "mac":
+                await self.write_mac(port)
+                due[action] = env.edge_index() + rng.randint(*case.mac_period)
+            elif action == "read":
+                await self.read_pause(port)
+                due[action] = env.edge_index() + rng.randint(200, 1500)
+            else:
+                await self.aligned()
+                due[action] = env.edge_index() + rng.randint(*case.align_period)
+
+    def own_pending(self, port):
+        queue = self.env.mac_queues[port]
+        active = self.env.driver.ports[port].frame
+        return any(record.own for record in queue.frames) or (active is not None and active.own)
+
+    async def write_mac(self, port):
+        """A new address for the port, written while no frame to its own address is on the way.
+
+        The specification does not say when a frame's destination is compared with MAC_HI and MAC_LO, so no
+        frame to the old or the new address is in flight around the two writes."""
+        env = self.env
+        rng = self.rng
+        new = rng.getrandbits(48) & ~(1 << 40)
+        while new in self.mac_used:
+            new = rng.getrandbits(48) & ~(1 << 40)
+        self.mac_used.add(new)
+        self.mac_new[port] = new
+        self.mac_hold[port] = True
+        while self.own_pending(port):
+            await ClockCycles(self.dut.clk, LOOK_CYCLES)
+        await ClockCycles(self.dut.clk, MAC_QUIET)
+        high = new >> 32
+        if rng.random() < 0.3:
+            high |= rng.getrandbits(16) << 16
+        await env.write(regs.port_reg(port, regs.P_MAC_LO), new & 0xFFFFFFFF)
+        await env.write(regs.port_reg(port, regs.P_MAC_HI), high)
+        await ClockCycles(self.dut.clk, MAC_QUIET)
+        self.mac_old[port].append(self.mac[port])
+        self.mac[port] = new
+        self.mac_new[port] = None
+        self.mac_hold[port] = False
+        self.writes["MAC"] += 1
+
+    async def read_pause(self, port):
+        """PFC_RX_PAUSE against tx_pause, where the port's bits held still around the read."""
+        env = self.env
+        nic = env.nic
+        start = env.edge_index()
+        seen = await env.read(regs.port_reg(port, regs.P_PFC_RX_PAUSE))
+        end = env.edge_index()
+        changes = [bits[-1] for prio in range(PRIOS) for bits in (nic.rises[port][prio], nic.falls[port][prio])
+                   if bits]
+        if changes and max(changes) > start - PAUSE_READ_MARGIN:
+            return
+        held = int(self.dut.tx_pause.value) >> (8 * port) & 0xFF
+        if held != nic.port_bits(port):
+            return
+        self.writes["PFC_RX_PAUSE reads"] += 1
+        if seen != held:
+            env.error(f"PFC_RX_PAUSE of port {port} reads 0x{seen:02x} in cycles {start} to {end}, tx_pause held "
+                      f"0x{held:02x} from cycle {start - PAUSE_READ_MARGIN}")
+
+    def wire_busy(self):
+        now = self.env.edge_index()
+        return any(free is not None and math.ceil(free) > now for free in self.env.driver.wire_free)
+
+    async def aligned(self):
+        """Frames of one length on every port from one cycle, so that their last beats meet."""
+        env = self.env
+        rng = self.rng
+        self.align_hold = True
+        while any(not queue.idle() for queue in env.mac_queues) or any(self.mac_hold) or self.wire_busy():
+            await ClockCycles(self.dut.clk, LOOK_CYCLES)
+        start = env.edge_index() + 4
+        slots = []
+        for slot in range(rng.randint(1, 6)):
+            row = []
+            for port in range(self.num_ports):
+                if rng.random() < 0.2:
+                    wire = build_frame(KINDS[-1], 64, self.next_index(), rng)
+                    record = self.queue(port, wire, False, "raw", DATA)
+                else:
+                    wire, fcs_error, kind, control_row, enables, times, own = self.control(port)
+                    if len(wire) != 64:
+                        enables = self.draw_enables()
+                        times = self.draw_times(enables)
+                        dst, own = self.pfc_dst(port)
+                        wire, fcs_error, kind, control_row = pfc_frame(times, enables=enables, dst=dst), False, \
+                            "pfc", ACTED
+                    record = self.queue(port, wire, fcs_error, kind, control_row, enables, times, own)
+                record.not_before = start if slot == 0 else None
+                row.append(record)
+            slots.append(row)
+        self.align_hold = False
+        while any(record.end_cycle is None for row in slots for record in row):
+            await ClockCycles(self.dut.clk, LOOK_CYCLES)
+        for row in slots:
+            ends = {record.end_cycle for record in row}
+            if len(ends) != 1:
+                env.error(f"frames meant to end together ended in cycles {sorted(ends)}")
+        self.writes["aligned"] += len(slots)
+
+    # checks at the end
+    async def check_tally(self):
+        env = self.env
+        unseen = sum(1 for record in self.records if record.outcome is None)
+        if unseen:
+            env.error(f"{unseen} frames never reached the model")
+        for record in self.records:
+            control = getattr(record.outcome, "control", None)
+            kind = DATA if control is None else control.kind
+            if kind != record.row:
+                env.error(f"port {record.port} {record.kind} frame drawn as {record.row}, the model has {kind}")
+        for port in range(self.num_ports):
+            for name, value in self.tally[port].counts.items():
+                seen = await env.read64(regs.port_stat(port, name))
+                if seen != value:
+                    env.error(f"port {port} {name}: read {seen}, {value} by the frames drawn")
+            env.log.info("port %d counters by the frames drawn: %s", port, self.tally[port].counts)
+        forwarded = sum(1 for record in self.records if record.outcome is not None and record.outcome.forwarded)
+        if env.received != forwarded:
+            env.error(f"{env.received} packets at the host, the model forwarded {forwarded}")
+        leaked = sum(1 for _meta, data in env.delivered if data in self.control_bodies)
+        if leaked:
+            env.error(f"{leaked} control frames reached the host")
+
+    async def check_quiet(self):
+        env = self.env
+        if int(self.dut.tx_pause.value):
+            env.error(f"tx_pause 0x{int(self.dut.tx_pause.value):x} after every pause has run out")
+        for port in range(self.num_ports):
+            paused = await env.read(regs.port_reg(port, regs.P_PFC_RX_PAUSE))
+            stuck = await env.read(regs.port_reg(port, regs.P_PFC_RX_STUCK))
+            if paused or stuck:
+                env.error(f"port {port}: PFC_RX_PAUSE 0x{paused:02x} and PFC_RX_STUCK 0x{stuck:02x} at the end")
+        if await env.read(regs.INT_STATUS) >> regs.INT_PFC_RX_STUCK & 1:
+            env.error("INT_STATUS shows PFC_RX_STUCK with PFC_RX_LIMIT at 0")
+
+    async def run(self):
+        env = self.env
+        rng = self.rng
+        cycles = self.case.cycles[self.num_ports]
+        env.log.info("%s: seed %d (run seed %s), %d cycles of stimulus", self.name, self.seed,
+                     os.environ.get("COCOTB_RANDOM_SEED", "unset"), cycles)
+        port_regs = {regs.P_CFG: rng.randrange(PRIOS) << 1}
+        await env.bring_up(enables=rng.choice((0xFF, rng.randint(1, 0xFF))), port_regs=port_regs)
+        for qpn in QPNS:
+            await env.qp_install(qpn)
+        start = env.edge_index()
+        self.stop = start + cycles
+        self.pause_end = self.stop + TAIL_CYCLES
+        feeds = [cocotb.start_soon(self.feed(port)) for port in range(self.num_ports)]
+        await self.registers()
+        for feed in feeds:
+            await feed
+        await env.wait_mac()
+        await env.rx.wait_idle(limit=self.pause_end - env.edge_index() + 4 * SETTLE)
+        await env.drain()
+        await self.check_quiet()
+        await self.check_tally()
+        await env.finish_rx()
+        nic = env.nic
+        rises = sum(len(bits) for port in nic.rises for bits in port)
+        env.log.info("%s: %d frames by kind %s; %d loads of the timers, %d rises of tx_pause, checked to cycle %d "
+                     "with %d violations; register events %s; %d packets at the host", self.name, len(self.records),
+                     dict(sorted(self.kinds.items())), len(env.rx.acted), rises, nic.checked, nic.violations,
+                     self.writes, env.received)
+        if not rises:
+            env.error("no bit of tx_pause rose in the case")
+        env.check()
+
+
+async def random_case(dut, name, case):
+    test = RandomRx(dut, name, case)
+    cycles = case.cycles[test.num_ports]
+    await watchdog(test.run(), cycles + TAIL_CYCLES + 80000)
+
+
+@cocotb.test()
+async def mixed_random(dut):
+    """Data and control frames of every class on every port with PFC_RX_EN and MAC address writes among them."""
+    await random_case(dut, "mixed_random", MIXED)
+
+
+@cocotb.test()
+async def control_storm_random(dut):
+    """Mostly control frames back to back, many refreshes near expiry and frequent PFC_RX_EN writes."""
+    await random_case(dut, "control_storm_random", STORM)
+
+
+@cocotb.test()
+async def long_pause_random(dut):
+    """Longer pauses, 0xFFFF where the case is long enough for it to run out, and longer gaps."""
+    await random_case(dut, "long_pause_random", LONG)
