@@ -1,10 +1,12 @@
 import random
+import struct
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
 from kp4env import PortsEnv
 from kpenv import packets, regs, watchdog
+from kprx import ACTED, CONSUMED, PRIOS, SETTLE, PfcRx, control_frame, mac_string, pause_frame, pfc_frame
 from xwatch import OutputWatch
 
 QPNS = (0x000E01, 0x000E02, 0x010E03, 0x000E04)
@@ -12,6 +14,22 @@ FILLER_PRIO = 7
 LOSSLESS_PRIO = 1
 MARK_PRIO = 0
 IDLE_CYCLES = 4000
+
+# pause reception: roles of the priorities, rotated by port
+PORT_MAC = 0x0200000000B0
+REFRESHED = 2
+RELEASED = 5
+OWN_ADDRESS = 6
+NOT_ENABLED = 3
+NOT_SELECTED = 4
+NEVER_PAUSED = 0
+LONG_TIME = 300
+MID_TIME = 200
+SHORT_TIME = 120
+OWN_TIME = 60
+UNKNOWN_OPCODE = 0x0102
+# data frames of the port ahead of each control frame
+CONTROL_AFTER = (1, 2, 3, 5, 9, 13)
 
 
 def tagged(prio):
@@ -39,6 +57,90 @@ def port_frames(rng, port, qpn):
     return frames
 
 
+def port_address(port):
+    return PORT_MAC + port
+
+
+def pause_roles(port):
+    roles = {"refreshed": REFRESHED, "released": RELEASED, "own": OWN_ADDRESS, "not_enabled": NOT_ENABLED,
+             "not_selected": NOT_SELECTED, "never_paused": NEVER_PAUSED}
+    return {name: (prio + 3 * port) % PRIOS for name, prio in roles.items()}
+
+
+def rx_enables(roles):
+    return sum(1 << roles[name] for name in ("refreshed", "released", "own", "never_paused"))
+
+
+def control_frames(port, roles):
+    """The partner's control frames of one port in order, each with the class it must take.
+
+    The frames that must not act carry times that would show on tx_pause if they did."""
+    refreshed, released, own = roles["refreshed"], roles["released"], roles["own"]
+    first = {refreshed: LONG_TIME, released: MID_TIME, roles["not_enabled"]: SHORT_TIME,
+             roles["not_selected"]: 500}
+    selected = (1 << refreshed) | (1 << released) | (1 << roles["not_enabled"])
+    times = [0 if prio == refreshed else 400 for prio in range(PRIOS)]
+    return [
+        ("pfc_first", ACTED, pfc_frame(first, enables=selected)),
+        ("pause", CONSUMED, pause_frame(0xFFFF)),
+        ("pfc_other_address", CONSUMED, pfc_frame(times, dst=mac_string(port_address(port + 1)))),
+        ("pfc_refresh", ACTED, pfc_frame({refreshed: LONG_TIME, released: 0})),
+        ("unknown_opcode", CONSUMED, control_frame(UNKNOWN_OPCODE, struct.pack(">H8H", 0xFF, *times))),
+        ("pfc_own_address", ACTED, pfc_frame({own: OWN_TIME}, dst=mac_string(port_address(port)))),
+    ]
+
+
+def with_controls(data_frames, controls):
+    frames = []
+    pending = list(zip(CONTROL_AFTER, controls))
+    for index, frame in enumerate(data_frames):
+        frames.append(frame)
+        while pending and pending[0][0] == index + 1:
+            frames.append(pending.pop(0)[1])
+    return frames + [control for _, control in pending]
+
+
+def expected_rx_counts(controls):
+    """PFC_RX_FRAMES, CTRL_DISCARD and PFC_RX_XOFF per priority of the frames of one port, by their fields."""
+    counts = {"PFC_RX_FRAMES": 0, "CTRL_DISCARD": 0}
+    counts.update({f"PFC_RX_XOFF{prio}": 0 for prio in range(PRIOS)})
+    for _, kind, wire in controls:
+        if kind != ACTED:
+            counts["CTRL_DISCARD"] += 1
+            continue
+        counts["PFC_RX_FRAMES"] += 1
+        enables = int.from_bytes(wire[16:18], "big")
+        for prio in range(PRIOS):
+            if enables >> prio & 1 and int.from_bytes(wire[18 + 2 * prio:20 + 2 * prio], "big"):
+                counts[f"PFC_RX_XOFF{prio}"] += 1
+    return counts
+
+
+def check_pause_cases(env, port, roles, accepts):
+    """The refresh came while both timers of the first frame had to run, and every enabled pause showed."""
+    rx = env.rx
+    first, refresh = accepts.get("pfc_first"), accepts.get("pfc_refresh")
+    if first is None or refresh is None or "pfc_own_address" not in accepts:
+        env.error(f"port {port}: acted-on frames {sorted(accepts)} reached the pause timers")
+        return
+    for name, time in (("refreshed", LONG_TIME), ("released", MID_TIME)):
+        high_end = rx.bounds(port, first, time)[0]
+        if not first + SETTLE <= refresh <= high_end:
+            env.error(f"port {port}: the refresh in cycle {refresh} is outside the {name} pause, cycles "
+                      f"{first + SETTLE} to {high_end}")
+    nic = env.nic
+    for name in ("refreshed", "released", "own"):
+        if not nic.rises[port][roles[name]]:
+            env.error(f"port {port}: tx_pause priority {roles[name]} ({name}) never rose")
+    for name in ("not_enabled", "not_selected", "never_paused"):
+        if nic.rises[port][roles[name]]:
+            env.error(f"port {port}: tx_pause priority {roles[name]} ({name}) rose")
+    falls = nic.falls[port][roles["released"]]
+    if not falls or falls[0] > refresh + SETTLE:
+        env.error(f"port {port}: the released priority fell in cycles {falls}, by cycle {refresh + SETTLE} "
+                  f"expected")
+
+
 @cocotb.test()
 async def x_start_idle(dut):
     """From an unknown start, every control output is known in each cycle after reset, through QP init and idle."""
@@ -58,13 +160,19 @@ async def x_start_idle(dut):
 
 @cocotb.test()
 async def mixed_traffic(dut):
-    """RoCEv2 and non-IP frames of mixed lengths on every port, an ICRC failure, XOFF of a lossless priority and CE marks."""
+    """RoCEv2 and non-IP frames of mixed lengths on every port, an ICRC failure, XOFF of a lossless priority, CE
+    marks and the partner's control frames, with tx_pause checked in every cycle."""
     env = PortsEnv(dut, seed=612)
+    env.rx = PfcRx(env)
+    env.nic = env.rx.nic
+    env.keep_delivered = True
     rng = random.Random(612)
     ports = env.num_ports
 
     async def body():
-        port_regs = {regs.P_CFG: (1 << (8 + LOSSLESS_PRIO)) | (FILLER_PRIO << 1), regs.P_HEADROOM: 200}
+        port_regs = {regs.P_CFG: (1 << (8 + LOSSLESS_PRIO)) | (FILLER_PRIO << 1), regs.P_HEADROOM: 200,
+                     regs.P_MAC_LO: lambda port: port_address(port) & 0xFFFFFFFF,
+                     regs.P_MAC_HI: lambda port: port_address(port) >> 32}
         global_regs = {regs.STRICT_MASK: 1 << FILLER_PRIO}
         queue_regs = {}
         for port in range(ports):
@@ -77,6 +185,9 @@ async def mixed_traffic(dut):
         env.lossless = True
         await env.bring_up(qpns=QPNS[:ports], port_regs=port_regs, global_regs=global_regs,
                            queue_regs=queue_regs, floor=0)
+        roles = [pause_roles(port) for port in range(ports)]
+        for port in range(ports):
+            await env.rx.write_enable(port, rx_enables(roles[port]))
 
         # a strict-priority filler holds the host output stage, so the other queues fill
         env.host.pause = True
@@ -85,11 +196,20 @@ async def mixed_traffic(dut):
         await env.wait_idle()
         await ClockCycles(dut.clk, 100)
         records = []
+        controls = []
         for port in range(ports):
-            for kind, frame in port_frames(rng, port, QPNS[port]):
-                records.append((kind, port, env.queue_frame(frame, port, label=f"{kind} port {port}")))
+            controls.append(control_frames(port, roles[port]))
+            for item in with_controls(port_frames(rng, port, QPNS[port]), controls[port]):
+                if len(item) == 3:
+                    name, control, wire = item
+                    records.append((name, port, env.queue_wire(wire, port, label=f"{name} port {port}"), control))
+                else:
+                    kind, frame = item
+                    records.append((kind, port, env.queue_frame(frame, port, label=f"{kind} port {port}"), None))
         await env.wait_idle()
         await ClockCycles(dut.clk, 200)
+        for port in range(ports):
+            await env.rx.check_pause_register(port)
 
         for port in range(ports):
             if not env.model.queues[8 * port + LOSSLESS_PRIO].xoff:
@@ -99,9 +219,13 @@ async def mixed_traffic(dut):
                 env.error(f"port {port}: the model marks no frame")
             if stats["DROP_ICRC"] != 1:
                 env.error(f"port {port}: the model drops {stats['DROP_ICRC']} frames for ICRC, 1 sent")
-        for kind, port, record in records:
+        for kind, port, record, control in records:
             if record.outcome is None:
                 env.error(f"{kind} frame of port {port} never reached the model")
+            elif control is not None:
+                seen = getattr(record.outcome.control, "kind", None)
+                if seen != control or record.outcome.forwarded:
+                    env.error(f"{kind} frame of port {port} takes class {seen} in the model, {control} expected")
             elif kind != "bad_icrc" and not record.outcome.forwarded:
                 env.error(f"{kind} frame of port {port} is dropped by the model ({record.outcome})")
 
@@ -122,6 +246,25 @@ async def mixed_traffic(dut):
         env.log.info("model: %s marks, %d CNP requests, %d packets delivered",
                      [env.model.port_stats[port]["ECN_MARK"] for port in range(ports)],
                      len(env.model.cnp_requests), env.received)
+
+        # pause reception after the traffic
+        await env.rx.wait_idle(limit=20000)
+        for port in range(ports):
+            seen = await env.rx.check_pause_register(port)
+            if seen:
+                env.error(f"PFC_RX_PAUSE of port {port} reads 0x{seen:02x} after every pause ended")
+            accepts = {kind: record.accept_cycle for kind, index, record, control in records
+                       if index == port and control == ACTED and hasattr(record, "accept_cycle")}
+            check_pause_cases(env, port, roles[port], accepts)
+            stats = env.model.port_stats[port]
+            for name, count in expected_rx_counts(controls[port]).items():
+                if stats[name] != count:
+                    env.error(f"port {port}: the model counts {stats[name]} in {name}, the frames sent give {count}")
+            env.log.info("port %d: tx_pause rises %s", port,
+                         {prio: len(env.nic.rises[port][prio]) for prio in range(PRIOS) if env.nic.rises[port][prio]})
+        control_packets = [data for _, data in env.delivered if data[12:14] == b"\x88\x08"]
+        if control_packets:
+            env.error(f"{len(control_packets)} host packets carry EtherType 0x8808")
         await env.finish_ports(qpns=QPNS[:ports], expect_pfc=True)
 
     await watchdog(body(), 2000000)
