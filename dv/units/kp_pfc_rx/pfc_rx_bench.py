@@ -1,12 +1,17 @@
 """Stimulus, traces and the pause timer rules of PFC reception."""
 
-import math
+import os
 import random
+import sys
 from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
+
+from kpmodel.pfcrx import SETTLE, pause_bounds  # noqa: E402
 
 CLOCK_PERIOD_PS = 3000
 PRIOS = 8
@@ -22,6 +27,10 @@ RATE_KP4 = 19200
 EVENT_LAG = 2
 # the register block sets PFC_RX_STUCK in the cycle after pr_stuck
 STUCK_STATUS_LAG = 1
+# a trace is numbered by the edge that sets a value, one before the cycle in which the value holds, so the
+# bounds are the model's with that offset
+EDGE_OFFSET = -1
+EDGE_SETTLE = SETTLE + EDGE_OFFSET
 
 
 def pack(values, width):
@@ -46,6 +55,10 @@ class PauseEvent:
     @property
     def accept(self):
         return self.edge - EVENT_LAG
+
+    def bounds(self, prio):
+        """Last edge that must set the bit high and first that must set it low, from the model."""
+        return pause_bounds(self.accept, self.times[prio], self.rate, EDGE_OFFSET)
 
 
 class PfcRxBench:
@@ -166,17 +179,18 @@ class PfcRxBench:
     def expected(self, port, prio, first, last):
         """Per edge, 1 where the rules require the bit high, 0 low, None free.
 
-        The bounds are those of the pause timers with the priority enabled throughout:
-        high from A + 8 to A + T x Q, low from A + (T + 1) x Q + 8, low from A + 8 for a
-        time of 0, and a later frame replaces the bounds from its own cycle A. A value
-        set by edge k is taken as cycle k or as cycle k + 1, whichever is stricter. An
-        enable bit low at edges k - 1 and k requires the bit low. Nothing is required
-        before the first event after a reset, except low.
+        The bounds are the model's pause bounds with the priority enabled throughout,
+        taken one edge earlier (EDGE_OFFSET): high from edge A + 7 to A + T x Q, low from
+        A + (T + 1) x Q + 7, low from A + 7 for a time of 0, and a later frame replaces the
+        bounds from its own cycle A. The high bound is thereby one edge stricter than the
+        top's. An enable bit low at edges k - 1 and k requires the bit low. Nothing is
+        required before the first event after a reset, except low.
         """
         mine = [event for event in self.events if (event.enable >> prio) & 1 and event.port == port]
         want = {}
         index = 0
         current = None
+        bounds = None
         last_reset = max([r for r in self.reset_edges if r < first], default=-1)
         for k in range(first, last + 1):
             if k in self.reset_edges:
@@ -190,16 +204,16 @@ class PfcRxBench:
                 if event.edge <= last_reset or any(event.accept <= r <= event.edge for r in self.reset_edges):
                     continue
                 current = event
+                bounds = event.bounds(prio)
             value = 0
             if current is not None:
-                quantum = QUANTUM / current.rate
                 time = current.times[prio]
                 a = current.accept
                 if time == 0:
-                    value = 0 if k >= a + 7 else None
-                elif a + 7 <= k <= math.floor(a + time * quantum):
+                    value = 0 if k >= a + EDGE_SETTLE else None
+                elif a + EDGE_SETTLE <= k <= bounds[0]:
                     value = 1
-                elif k >= math.ceil(a + (time + 1) * quantum) + 7:
+                elif k >= bounds[1]:
                     value = 0
                 else:
                     value = None
@@ -240,7 +254,7 @@ class PfcRxBench:
                 time = event.times[prio]
                 if time == 0:
                     continue
-                end = min(math.floor(event.accept + time * QUANTUM / event.rate), last)
+                end = min(event.bounds(prio)[0], last)
                 if index + 1 < len(mine):
                     end = min(end, mine[index + 1].edge - 1)
                 for k in range(max(event.edge, first), end + 1):
@@ -261,7 +275,7 @@ class PfcRxBench:
         for prio in range(PRIOS):
             mine = [event for event in self.events if event.port == port and (event.enable >> prio) & 1]
             for index, event in enumerate(mine):
-                end = min(math.floor(event.accept + event.times[prio] * QUANTUM / event.rate), last)
+                end = min(event.bounds(prio)[0], last)
                 if index + 1 < len(mine):
                     end = min(end, mine[index + 1].edge - 1)
                 for k in range(max(event.edge, first), end + 1):

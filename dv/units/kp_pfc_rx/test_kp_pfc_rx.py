@@ -19,8 +19,9 @@ def span(bench, events):
     """The last edge at which any of the events still bounds a timer, plus settling."""
     last = bench.cycle
     for event in events:
-        longest = max((event.times[prio] for prio in range(PRIOS) if (event.enable >> prio) & 1), default=0)
-        last = max(last, math.ceil(event.accept + (longest + 1) * QUANTUM / event.rate) + 7)
+        for prio in range(PRIOS):
+            if (event.enable >> prio) & 1:
+                last = max(last, event.bounds(prio)[1])
     return last + SETTLE
 
 
