@@ -200,8 +200,7 @@ def pause_bounds(accept, time, rate, offset=0):
     paused = time * QUANTUM_SCALE
     ended = (time + 1) * QUANTUM_SCALE
     high_end = min(schedule.within(accept, paused) for schedule in schedules)
-    low_from = max(max(schedule.reach(accept, ended) + settle, schedule.reach(accept + settle, ended))
-                   for schedule in schedules)
+    low_from = max(schedule.reach(accept + 1, ended) + settle - 1 for schedule in schedules)
     return high_end, low_from
 
 
@@ -232,9 +231,9 @@ class PauseTimers:
     """What tx_pause must be in every cycle, per port and priority, from the loads, the enables and resets.
 
     A load at cycle A replaces the bounds of the loads before it from A on. In cycles A to A + 7 the state is
-    the one before the load where that cannot change: a timer that must be running and is loaded with time T
-    above zero runs throughout, so it must stay running up to A + T x Q, and a stopped timer loaded with 0
-    stays stopped. A write of PFC_RX_EN may show from the cycle it is issued and has shown by its bvalid cycle
+    the one before the load where that cannot change: a timer that must be running in cycle A, or in the cycle
+    at hand, and is loaded with time T above zero must stay running up to A + T x Q, and a stopped timer
+    loaded with 0 stays stopped. A write of PFC_RX_EN may show from the cycle it is issued and has shown by its bvalid cycle
     plus 8. Each port keeps a RateSchedule of PFC_RX_RATE, and every bound of its loads is taken from it, so a
     write in the middle of a pause moves the bounds of the timers that run.
     """
@@ -360,7 +359,7 @@ class PauseTimers:
         entry = loads[count - 1]
         if cycle < entry.cycle + SETTLE:
             before = self.timer(port, prio, cycle, count - 1)
-            if entry.time and before == HIGH and cycle <= entry.bounds()[0]:
+            if entry.time and cycle <= entry.bounds()[0] and (before == HIGH or self._held(port, prio, count)):
                 return HIGH
             if not entry.time and before == LOW:
                 return LOW
@@ -373,6 +372,16 @@ class PauseTimers:
         if cycle >= low_from:
             return LOW
         return EITHER
+
+    def _held(self, port, prio, count):
+        """Whether the loads before load count - 1 hold the timer running in its own cycle A."""
+        entry = self.loads[port][prio][count - 1]
+        version = None if entry.schedule is None else entry.schedule.version
+        cached = getattr(entry, "_held_at_load", None)
+        if cached is None or cached[0] != version:
+            cached = (version, self.timer(port, prio, entry.cycle, count - 1) == HIGH)
+            entry._held_at_load = cached
+        return cached[1]
 
     def enable(self, port, prio, cycle):
         """1 or 0 where the bit of PFC_RX_EN is settled in the cycle, else EITHER."""

@@ -197,6 +197,23 @@ def test_timer_reload_and_stop():
     assert timers.expect(0, 0, 301) == LOW and timers.last_load(0, 0) is None
 
 
+def test_reload_in_the_last_high_cycle():
+    """A reload in the last cycle that the earlier pause must be high keeps the bit high through its own first
+    cycles, although the earlier timer may expire in them; one cycle later they are free."""
+    timers = PauseTimers(1)
+    timers.write_enable(0, 0, 0, 0xFF)
+    timers.load(0, 100, 0x01, [10] + [0] * 7)
+    high_end, _ = pause_bounds(100, 10, 76800)
+    timers.load(0, high_end, 0x01, [10] + [0] * 7)
+    assert all(timers.expect(0, 0, cycle) == HIGH for cycle in range(108, pause_bounds(high_end, 10, 76800)[0] + 1))
+    timers.load(0, 300, 0x01, [10] + [0] * 7)
+    late = pause_bounds(300, 10, 76800)[0] + 1
+    timers.load(0, late, 0x01, [10] + [0] * 7)
+    assert timers.expect(0, 0, late - 1) == HIGH
+    assert all(timers.expect(0, 0, cycle) == EITHER for cycle in range(late, late + 8))
+    assert timers.expect(0, 0, late + 8) == HIGH
+
+
 def test_timer_short_reload():
     """A reload with a time shorter than the settling cycles may end the pause inside them."""
     timers = PauseTimers(1)
@@ -250,7 +267,7 @@ def per_cycle_bounds(accept, time, changes, horizon):
     paused = time * 131072
     ended = (time + 1) * 131072
     high = [c for c in range(accept + 8, horizon + 1) if total(accept, c) <= paused]
-    low = [c for c in range(accept, horizon + 1) if total(accept, c - 8) >= ended and total(accept + 8, c) >= ended]
+    low = [c for c in range(accept, horizon + 1) if total(accept + 1, c - 7) >= ended]
     return high, low
 
 
@@ -273,10 +290,10 @@ def test_one_rate_gives_one_quantum(rate):
 
 def test_rate_doubled_by_hand():
     # 9 cycles at 76,800 count 691,200 of the 1,310,720 that 10 quanta take, and 4 more at 153,600 reach
-    # 1,305,600; 11 quanta are reached 5 cycles after the change, and from A + 8 at 76,800 once and 153,600
-    # nine times
+    # 1,305,600; from A + 1, 8 cycles at 76,800 and 6 at 153,600 pass the 1,441,792 of 11 quanta in cycle 1015
     schedule = schedule_of([(0, 76800), (1010, 153600)])
     assert schedule.total(1000, 1013) == 1305600
+    assert schedule.total(1001, 1015) == 1536000 and schedule.total(1001, 1014) < 1441792
     assert pause_bounds(1000, 10, schedule) == (1013, 1022)
     assert pause_bounds(1000, 10, 76800) == (1017, 1027)
 
@@ -325,13 +342,13 @@ def test_pending_rate_write_is_loose():
     assert timers.expect(3, 0, fast[0] + 1) == EITHER
     assert timers.expect(3, 0, slow[1] - 1) == EITHER
     assert timers.expect(3, 0, slow[1]) == LOW
-    # 9 cycles at 19,200 and 29 at 38,400 stay within 10 quanta; 11 quanta are reached at 1043 from A and at
-    # 1047 from A + 8
+    # 9 cycles at 19,200 and 29 at 38,400 stay within 10 quanta; from A + 1, 8 at 19,200 and 34 at 38,400
+    # reach 11 quanta in cycle 1043
     timers.settle_rate(entry, 1010)
     assert timers.rates[3].pending == [] and timers.rate[3] == 38400
-    assert timers.last_load(3, 0).bounds() == (1038, 1051)
+    assert timers.last_load(3, 0).bounds() == (1038, 1050)
     assert timers.expect(3, 0, 1038) == HIGH and timers.expect(3, 0, 1039) == EITHER
-    assert timers.expect(3, 0, 1050) == EITHER and timers.expect(3, 0, 1051) == LOW
+    assert timers.expect(3, 0, 1049) == EITHER and timers.expect(3, 0, 1050) == LOW
     # the field holds 17 bits
     timers.set_rate(3, 153600, 2000)
     assert timers.rate[3] == 153600 & 0x1FFFF
