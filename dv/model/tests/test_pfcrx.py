@@ -278,7 +278,7 @@ def schedule_of(changes):
     return schedule
 
 
-@pytest.mark.parametrize("rate", [1, 2, 2500, 9000, 19200, 43691, 65536, 76800, 100000, 131071])
+@pytest.mark.parametrize("rate", [1, 2, 2500, 9000, 19200, 30000, 43691, 65536, 76800, 100000, 131071])
 def test_one_rate_gives_one_quantum(rate):
     q = Fraction(131072, rate)
     for accept in (0, 17, 1000):
@@ -286,6 +286,7 @@ def test_one_rate_gives_one_quantum(rate):
             wanted = (math.floor(accept + time * q), math.ceil(accept + (time + 1) * q + 8))
             assert pause_bounds(accept, time, rate) == wanted
             assert pause_bounds(accept, time, pfcrx.RateSchedule(rate, -5)) == wanted
+            assert pause_bounds(accept, time, rate, offset=-1) == (wanted[0], wanted[1] - 1)
 
 
 def test_rate_doubled_by_hand():
