@@ -6,8 +6,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from kpenv import packets, regs, watchdog
 from kpmac import wire_record
-from kprx import (DEFAULT_RATE, MAX_TIME, PRIOS, SETTLE, PfcRxEnv, control_frame, mac_string, pause_frame,
-                  pfc_frame, quantum, stuck_window)
+from kprx import (DEFAULT_RATE, HIGH, MAX_TIME, PRIOS, SETTLE, PfcRxEnv, control_frame, mac_string, pause_bounds,
+                  pause_frame, pfc_frame, quantum, stuck_window)
 
 OWN_MAC = 0x02A1B2C3D400
 OTHER_MAC = "02:a1:b2:c3:d4:ff"
@@ -382,73 +382,64 @@ async def enable_cleared_mid_pause(dut):
 
 @cocotb.test()
 async def load_at_expiry(dut):
-    """A reload swept over the cycles around the expiry: the new bounds hold and the bit never dips while the
-    new pause reaches tx_pause no later than the old one falls.
+    """A reload swept over the cycles around the expiry: the new bounds hold, and the bit never dips while the
+    reload's cycle A is no later than the last cycle the old pause must be high.
 
-    Each round loads priorities 1 and 6 with one time; priority 1 then gives the fall of that load, and priority
-    6 alone is reloaded."""
+    The expiry is the model's, the first cycle after A0 + T x Q of the first load. The reload reaches tx_pause
+    in its own cycle A plus the rise latency of the first load of the round."""
     env = PfcRxEnv(dut, seed=812)
     port = last_port(env)
+    prio = 6
     time = 20
 
     async def body():
         await env.bring_up(enables=0xFF)
         q = quantum(env.rx.timers.rate[port])
         frame_beats = beats(env, pfc_frame({}))
+        expiry_delay = env.rx.bounds(port, 0, time)[0] + 1
 
-        # the fall of a lone load, to aim the sweep
-        first = queue(env, pfc_frame({1: time, 6: time}), port)
+        # the rise latency of a lone load, to aim the sweep
+        first = queue(env, pfc_frame({prio: time}), port)
         await env.wait_mac()
         await env.rx.wait_idle(port)
-        aim = pauses_once(env, port, 1, first, time)
+        aim = pauses_once(env, port, prio, first, time)
         if aim is None:
             return
-        rise_delay, fall_delay = aim
+        rise_delay = aim[0]
 
         table = []
 
-        async def sweep_round(offset, delay):
-            """One reload; returns the old fall and the cycle the reload reaches tx_pause, from A0."""
-            start = env.edge_index() + 20 + delay
-            first = queue(env, pfc_frame({1: time, 6: time}), port, not_before=start)
-            target = start + frame_beats + fall_delay - rise_delay + offset
-            reload = queue(env, pfc_frame({6: time}), port, not_before=target - frame_beats)
+        async def sweep_round(offset):
+            """One reload; returns the model's expiry and the cycle the reload reaches tx_pause, from A0."""
+            start = env.edge_index() + 20
+            first = queue(env, pfc_frame({prio: time}), port, not_before=start)
+            target = start + frame_beats + expiry_delay - rise_delay + offset
+            reload = queue(env, pfc_frame({prio: time}), port, not_before=target - frame_beats)
             await env.wait_mac()
             await env.rx.wait_idle(port)
             a0, a1 = accept_cycle(first), accept_cycle(reload)
-            rise = [c for c in env.nic.rises[port][1] if c > a0]
-            fall = [c for c in env.nic.falls[port][1] if c > a0]
-            if not rise or not fall:
-                env.error(f"offset {offset}: priority 1 did not pause once")
+            expiry = env.rx.bounds(port, a0, time)[0] + 1
+            rises = [c for c in env.nic.rises[port][prio] if c > a0]
+            falls = [c for c in env.nic.falls[port][prio] if c > a0]
+            if not rises or not falls:
+                env.error(f"offset {offset}: priority {prio} did not pause")
                 return None
-            falls = [c for c in env.nic.falls[port][6] if c > a0]
-            rises = [c for c in env.nic.rises[port][6] if c > a0]
             dip = rises[1] - falls[0] if len(rises) > 1 and len(falls) > 1 else 0
-            reach = a1 + rise[0] - a0
-            table.append((a1 - a0, fall[0] - a0, reach - a0, dip))
-            if reach <= fall[0] and dip:
-                env.error(f"reload at A0 + {a1 - a0}: priority 6 dipped for {dip} cycles although the reload "
-                          f"reaches tx_pause at A0 + {reach - a0}, no later than the expiry's fall at A0 + "
-                          f"{fall[0] - a0}")
-            if dip > max(reach - fall[0], 0):
-                env.error(f"reload at A0 + {a1 - a0}: priority 6 dipped for {dip} cycles, longer than the "
-                          f"{reach - fall[0]} between the expiry's fall and the reload")
-            return fall[0] - a0, reach - a0
+            reach = a1 + rises[0] - a0
+            table.append((a1 - a0, expiry - a0, reach - a0, dip))
+            if a1 < expiry and dip:
+                env.error(f"reload at A0 + {a1 - a0}: priority {prio} dipped for {dip} cycles although the reload "
+                          f"came before the expiry at A0 + {expiry - a0}")
+            if dip > max(reach - expiry, 0):
+                env.error(f"reload at A0 + {a1 - a0}: priority {prio} dipped for {dip} cycles, longer than the "
+                          f"{reach - expiry} between the expiry and the reload")
+            return expiry - a0, reach - a0
 
         spread = math.ceil(q) + 4
-        results = [await sweep_round(offset, 0) for offset in range(-spread, spread + 1)]
-
-        # the quantum's phase moves the fall by a cycle from round to round, so the round in which the reload
-        # reaches tx_pause in the very cycle of the fall is sought until one is seen
-        falls = sorted({result[0] for result in results if result})
-        delay = 0
-        while not any(result and result[0] == result[1] for result in results) and delay < 16:
-            delay += 1
-            fall = falls[delay % len(falls)] if falls else fall_delay
-            results.append(await sweep_round(fall - fall_delay, delay))
+        results = [await sweep_round(offset) for offset in range(-spread, spread + 1)]
         if not any(result and result[0] == result[1] for result in results):
-            env.error("no round put the reload's arrival at tx_pause in the cycle of the expiry's fall")
-        env.log.info("sweep (reload at A0 +, old fall at A0 +, reload reaches at A0 +, dip): %s", table)
+            env.error("no round put the reload's arrival at tx_pause in the cycle of the model's expiry")
+        env.log.info("sweep (reload at A0 +, expiry at A0 +, reload reaches at A0 +, dip): %s", table)
 
     await run(env, body, 60000)
 
@@ -537,3 +528,199 @@ async def stuck_watch(dut):
         await env.write(regs.INT_ENABLE, 0)
 
     await run(env, body, 60000)
+
+
+def reset_rate(env):
+    return DEFAULT_RATE[env.num_ports]
+
+
+def time_for(cycles, rate):
+    """Pause time that lasts about cycles at rate."""
+    return max(round(cycles / quantum(rate)), 1)
+
+
+async def read_rate(env, port):
+    """PFC_RX_RATE of the port read back against the model's stored value."""
+    addr = regs.port_reg(port, regs.P_PFC_RX_RATE)
+    seen = await env.read(addr)
+    if seen != env.model.regs[addr]:
+        env.error(f"PFC_RX_RATE of port {port} reads {seen}, {env.model.regs[addr]} expected")
+    return seen
+
+
+async def check_paused(env, port, prios, margin=40):
+    """PFC_RX_PAUSE of the port, with the bits that the model holds high over the read required in it."""
+    cycle = env.edge_index()
+    timers = env.rx.timers
+    must = 0
+    for prio in prios:
+        if timers.expect(port, prio, cycle + 1) == HIGH and timers.expect(port, prio, cycle + margin) == HIGH:
+            must |= 1 << prio
+    wanted = sum(1 << prio for prio in prios)
+    if must != wanted:
+        env.error(f"port {port}: the read of PFC_RX_PAUSE is not inside the pause of the bits 0x{wanted ^ must:02x}")
+    seen = await env.rx.check_pause_register(port)
+    if seen & must != must:
+        env.error(f"PFC_RX_PAUSE of port {port} reads 0x{seen:02x} where the bits 0x{must:02x} must be high")
+    return seen
+
+
+async def rate_in_pause(dut, seed, start, steps, length=600, prio=3, max_cycles=40000):
+    """One pause of about length cycles at rate start, and the rate written at each (cycles after A, value) of
+    steps while it runs; the bounds come from the rate schedule."""
+    env = PfcRxEnv(dut, seed=seed)
+    port = last_port(env)
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        start_rate = start(env)
+        if start_rate != reset_rate(env):
+            await env.rx.write_rate(port, start_rate)
+        time = time_for(length, start_rate)
+        record = queue(env, pfc_frame({prio: time}), port)
+        await env.wait_mac()
+        accept = accept_cycle(record)
+        written = []
+        for delay, value in steps:
+            value = value(env) if callable(value) else value
+            wait = accept + delay - env.edge_index()
+            if wait > 0:
+                await ClockCycles(dut.clk, wait)
+            bvalid = await env.rx.write_rate(port, value)
+            written.append((bvalid - accept, value, await read_rate(env, port)))
+            await check_paused(env, port, [prio], margin=20)
+        await env.rx.wait_idle(port, limit=max_cycles)
+        offsets = pauses_once(env, port, prio, record, time)
+        high_end, low_from = env.rx.bounds(port, accept, time)
+        env.log.info("time %d from rate %d, writes (bvalid at A +, written, read): %s; rose and fell at A + %s, high "
+                     "required to A + %d, low from A + %d", time, start_rate, written, offsets, high_end - accept,
+                     low_from - accept)
+        if await env.rx.check_pause_register(port):
+            env.error(f"PFC_RX_PAUSE of port {port} not 0 after the pause")
+        await env.rx.write_rate(port, reset_rate(env))
+        if await read_rate(env, port) != reset_rate(env):
+            env.error("PFC_RX_RATE did not take the reset value back")
+
+    await run(env, body, max_cycles)
+
+
+def doubled_start(env):
+    """The reset value, or half of it where twice that does not fit the 17-bit field (KP1)."""
+    rate = reset_rate(env)
+    return rate if 2 * rate <= 0x1FFFF else rate // 2
+
+
+@cocotb.test()
+async def rate_doubled_in_pause(dut):
+    """PFC_RX_RATE written to twice its value 150 cycles into a pause of 600: the rest runs at double pace."""
+    await rate_in_pause(dut, 814, doubled_start, [(150, lambda env: 2 * doubled_start(env))])
+
+
+@cocotb.test()
+async def rate_quartered_in_pause(dut):
+    """PFC_RX_RATE written to a quarter of the reset value 150 cycles into a pause of 600."""
+    await rate_in_pause(dut, 815, reset_rate, [(150, lambda env: reset_rate(env) // 4)])
+
+
+@cocotb.test()
+async def rate_minimum_in_pause(dut):
+    """A written 0 is stored as 1 and almost stops the timers; the reset value written back resumes them."""
+    await rate_in_pause(dut, 816, reset_rate, [(150, 0), (1150, reset_rate)])
+
+
+@cocotb.test()
+async def rate_back_to_reset_in_pause(dut):
+    """A pause that starts at a quarter of the reset value, with the reset value written back in its middle,
+    then the field's largest value."""
+    await rate_in_pause(dut, 817, lambda env: reset_rate(env) // 4, [(150, reset_rate), (250, 0x1FFFF)],
+                        length=2400)
+
+
+@cocotb.test()
+async def rate_per_port_in_pause(dut):
+    """A rate write on one port moves the timers of that port only; the other port's pause runs at its own rate.
+    In KP1 the write moves two priorities of the one port."""
+    env = PfcRxEnv(dut, seed=818)
+    port = last_port(env)
+    other = 0
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        if other != port:
+            await env.rx.write_rate(other, reset_rate(env) * 2)
+        cases = [(port, 2), (other, 5)]
+        records = []
+        for index, prio in cases:
+            time = time_for(600, env.rx.timers.rate[index])
+            records.append((index, prio, time, queue(env, pfc_frame({prio: time}), index)))
+        await env.wait_mac()
+        await settle(env, 150)
+        bvalid = await env.rx.write_rate(port, reset_rate(env) // 4)
+        await read_rate(env, port)
+        if other != port:
+            await read_rate(env, other)
+        for index, prio in cases:
+            await check_paused(env, index, [prio])
+        await env.rx.wait_idle(limit=20000)
+        for index, prio, time, record in records:
+            offsets = pauses_once(env, index, prio, record, time)
+            env.log.info("port %d priority %d, time %d, rate write at bvalid %d: rose and fell at A + %s", index,
+                         prio, time, bvalid - accept_cycle(record), offsets)
+        if other != port:
+            _index, _prio, time, record = records[1]
+            accept = accept_cycle(record)
+            if env.rx.bounds(other, accept, time) != pause_bounds(accept, time, reset_rate(env) * 2):
+                env.error(f"the write on port {port} reached the rate schedule of port {other}")
+        for index in {port, other}:
+            if await env.rx.check_pause_register(index):
+                env.error(f"PFC_RX_PAUSE of port {index} not 0 after the pauses")
+
+    await run(env, body, 40000)
+
+
+@cocotb.test()
+async def rate_write_at_last_beat(dut):
+    """PFC_RX_RATE written so that its bvalid rises in each cycle from 10 before to 10 after the cycle in which
+    the last beat of a PFC frame is accepted, alternately to a quarter of the reset value and back."""
+    env = PfcRxEnv(dut, seed=819)
+    port = last_port(env)
+    prio = 1
+    span = 10
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        rates = (reset_rate(env) // 4, reset_rate(env))
+        time = time_for(100, reset_rate(env))
+        frame_beats = beats(env, pfc_frame({}))
+
+        # the write's latency from issue to bvalid with the bus idle
+        issued = env.edge_index() + 1
+        latency = await env.rx.write_rate(port, rates[1]) - issued
+
+        seen = []
+        correction = 0
+        # the first round also measures how far the aim is off
+        for round_index, offset in enumerate(range(-span - 1, span + 1)):
+            value = rates[round_index % 2]
+            start = env.edge_index() + 30
+            record = queue(env, pfc_frame({prio: time}), port, not_before=start)
+            aim = start + frame_beats - 1 + offset - latency - correction
+            await ClockCycles(dut.clk, max(aim - env.edge_index() - 1, 1))
+            bvalid = await env.rx.write_rate(port, value)
+            await env.wait_mac()
+            accept = accept_cycle(record)
+            correction += bvalid - accept - offset
+            seen.append(bvalid - accept)
+            await read_rate(env, port)
+            if accept + SETTLE >= env.edge_index():
+                await ClockCycles(dut.clk, accept + SETTLE + 1 - env.edge_index())
+            await check_paused(env, port, [prio], margin=20)
+            await env.rx.wait_idle(port, limit=5000)
+            pauses_once(env, port, prio, record, time)
+        env.log.info("write latency %d cycles, bvalid at A + %s", latency, seen)
+        missing = sorted(set(range(-span, span + 1)) - set(seen))
+        if missing:
+            env.error(f"no write had its bvalid at A + {missing}")
+        await env.rx.write_rate(port, reset_rate(env))
+
+    await run(env, body, 40000)
