@@ -8,10 +8,11 @@ from cocotb.utils import get_sim_time
 from kpenv import CLK_NS, packets, regs, watchdog
 from kpmac import wire_record
 from kppower import LINE_BYTES_PER_CYCLE, QPNS, SLEEP_IDLE_US, ClockController
-from kprx import HIGH, LOW, PRIOS, SETTLE, PfcRxEnv, pause_bounds, pause_frame, pfc_frame
+from kprx import HIGH, LOW, PRIOS, SETTLE, PfcRxEnv, pause_bounds, pause_frame, pfc_frame, stuck_window
 from test_top_qchannel import Channel, check_qactive, quiet_stop
 
 WAKE_BOUND = 16
+STUCK_LIMIT_US = 20
 SETTLE_PS = 100
 PERIOD_PS = CLK_NS * 1000
 
@@ -279,6 +280,16 @@ async def disable_in_mid_pause(env, port, busy_port=None):
                 psn += 1
             await ClockCycles(env.dut.clk, 16)
 
+    # the refreshes hold the pause past PFC_RX_LIMIT, which must set PFC_RX_STUCK once
+    async def irq_rise():
+        await RisingEdge(env.dut.irq)
+        return env.edge_index()
+
+    stuck_addr = regs.port_reg(port, regs.P_PFC_RX_STUCK)
+    await env.write(regs.port_reg(port, regs.P_PFC_RX_LIMIT), STUCK_LIMIT_US)
+    await env.write(regs.INT_ENABLE, 1 << regs.INT_PFC_RX_STUCK)
+    irq = cocotb.start_soon(irq_rise())
+
     feeder = cocotb.start_soon(feed()) if busy_port is not None else None
     first = await env.accepted(env.queue(port, pfc_frame({prio: time, 5: 40})))
     for index in range(3):
@@ -309,6 +320,25 @@ async def disable_in_mid_pause(env, port, busy_port=None):
                   f"{first + SETTLE if low_at_start else falls[0]}), high required to cycle {high_end}")
     if bit_at(env, port, prio, low_from):
         env.error(f"port {port}: priority {prio} still paused at cycle {low_from}, after the bound of the last refresh")
+    rises = [cycle for cycle in env.nic.rises[port][prio] if cycle > first]
+    status = await env.read(stuck_addr)
+    if not irq.done() or not rises:
+        env.error(f"port {port}: no PFC_RX_STUCK interrupt in a pause held past PFC_RX_LIMIT by refreshes "
+                  f"(PFC_RX_STUCK 0x{status:02x})")
+        irq.cancel()
+    else:
+        earliest, latest = stuck_window(rises[0], STUCK_LIMIT_US, env.model.regs[regs.TICK_DIV])
+        env.log.info("stuck set in cycle rise + %d, bound %d to %d", irq.result() - rises[0], earliest - rises[0],
+                     latest - rises[0])
+        if not earliest <= irq.result() <= latest:
+            env.error(f"port {port}: PFC_RX_STUCK set in cycle {irq.result()}, outside {earliest} to {latest}")
+        if status != 1 << prio:
+            env.error(f"port {port}: PFC_RX_STUCK 0x{status:02x} after the held pause, 0x{1 << prio:02x} expected")
+        env.model.pfc_rx_stuck(port, prio)
+    await env.write(stuck_addr, 0xFF)
+    await env.write(regs.INT_STATUS, 1 << regs.INT_PFC_RX_STUCK)
+    await env.write(regs.INT_ENABLE, 0)
+    await env.write(regs.port_reg(port, regs.P_PFC_RX_LIMIT), 0)
     feeding["on"] = False
     if feeder is not None:
         await feeder
