@@ -127,6 +127,7 @@ class RandomRx:
         self.align_hold = False
         self.stop = None
         self.pause_end = None
+        self.enable_bvalids = []
         self.writes = {"PFC_RX_EN": 0, "MAC": 0, "PFC_RX_PAUSE reads": 0, "aligned": 0}
 
     # draws
@@ -385,7 +386,7 @@ class RandomRx:
             port = rng.randrange(self.num_ports)
             if action == "enable":
                 value = rng.choice((0xFF, 0xFF, 0x00, rng.randint(0, 0xFF), rng.randint(0, 0xFFFFFFFF)))
-                await env.rx.write_enable(port, value)
+                self.enable_bvalids.append(await env.rx.write_enable(port, value))
                 self.writes["PFC_RX_EN"] += 1
                 due[action] = env.edge_index() + rng.randint(*case.enable_period)
             elif action == "mac":
@@ -526,6 +527,34 @@ class RandomRx:
         if await env.read(regs.INT_STATUS) >> regs.INT_PFC_RX_STUCK & 1:
             env.error("INT_STATUS shows PFC_RX_STUCK with PFC_RX_LIMIT at 0")
 
+    def stimulus_figures(self):
+        """How much of the hard stimulus the seed gave: load times, frames back to back and frames that met."""
+        env = self.env
+        times = {"0": 0, "1": 0, "2 to 40": 0, "above 40": 0, "0xFFFF": 0}
+        for _port, _accept, control in env.rx.acted:
+            for prio in range(PRIOS):
+                if not control.enables >> prio & 1:
+                    continue
+                time = control.times[prio]
+                key = "0xFFFF" if time == MAX_TIME else str(time) if time < 2 else "2 to 40" if time <= 40 else \
+                    "above 40"
+                times[key] += 1
+        started = sorted((record.port, record.start_cycle, record.end_cycle, record.row) for record in self.records
+                         if record.start_cycle is not None)
+        back_to_back = sum(1 for before, after in zip(started, started[1:])
+                           if before[0] == after[0] and after[1] == before[2] + 1 and ACTED in (before[3], after[3]))
+        ends = {}
+        for record in self.records:
+            if record.row != DATA and record.end_cycle is not None:
+                ends.setdefault(record.end_cycle, set()).add(record.port)
+        met = sum(1 for ports in ends.values() if len(ports) > 1)
+        acted_cycles = {accept for _port, accept, _control in env.rx.acted}
+        meeting = sum(1 for cycle in self.enable_bvalids if any(cycle - SETTLE <= accept <= cycle + SETTLE
+                                                                 for accept in acted_cycles))
+        return {"load times": times, "acted frames back to back with another": back_to_back,
+                "cycles with control frames ending on several ports": met,
+                "PFC_RX_EN writes within 8 cycles of an acted-on frame": meeting}
+
     async def run(self):
         env = self.env
         rng = self.rng
@@ -555,6 +584,7 @@ class RandomRx:
                      "with %d violations; register events %s; %d packets at the host", self.name, len(self.records),
                      dict(sorted(self.kinds.items())), len(env.rx.acted), rises, nic.checked, nic.violations,
                      self.writes, env.received)
+        env.log.info("%s: %s", self.name, self.stimulus_figures())
         if not rises:
             env.error("no bit of tx_pause rose in the case")
         env.check()
