@@ -867,15 +867,15 @@ throughout.
 * A later frame that loads the timer replaces these bounds with its own from its
   own cycle A. When its cycle A is no later than the last cycle in which the
   earlier pause must be high, and its time is above zero, bit i does not fall
-  between the two pauses: it stays high from the first pause through cycle
-  A + T x Q of the later frame. A later frame that ends after that cycle can
-  find the bit low for a few cycles before its own pause shows.
+  between the two pauses. It stays high from the first pause through the last
+  cycle in which the later pause must be high. A later frame whose cycle A comes
+  after that last cycle of the earlier pause can find the bit low for a few
+  cycles before its own pause shows.
 
 So the priority is held until at least the time asked has passed since cycle A,
-and for at most one quantum and 8 cycles more, and a time of 0xFFFF works like
-any other. A write to
-``PFC_RX_EN`` takes effect on ``tx_pause`` within 8 cycles of
-``s_axil_bvalid`` of the write rising.
+and, at one rate, for at most one quantum and 8 cycles more. A time of 0xFFFF
+works like any other. A write to ``PFC_RX_EN`` takes effect on ``tx_pause``
+within 8 cycles of ``s_axil_bvalid`` of the write rising.
 
 A write to ``PFC_RX_RATE`` is in force from the cycle in which its
 ``s_axil_bvalid`` rises. It changes the pace of the timers that run, which keep
