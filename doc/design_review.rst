@@ -569,3 +569,77 @@ fixed in the plan before design.
      - ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
        (``qchannel_with_pause_timers``), which measured 6 cycles in KP1 and 9
        in KP4 against the bound of 16.
+
+PFC reception RTL against the specification
+--------------------------------------------
+
+After the feature was built, its RTL (the ingress control decoder, the pause
+timers, the register block's PFC parts and the top wiring) and its bound
+checkers were read against this specification. The cases were worked through
+the code, and the first two were also run on one port of the timers alone. In
+each case the RTL was kept and the specification was corrected to state what
+it does, because the RTL meets the requirement and the text was wrong or open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P6
+     - The first general form of the pause bounds under ``PFC_RX_RATE``
+       writes counted the rate of cycle A + 1, which the timers never count.
+       With R dropped to 1 in cycle A + 2 and raised again just before the end,
+       a time of 1 in KP1 released 2 cycles after the stated bound, and up to
+       3 in the worst case.
+     - low
+     - The low bound is taken from S(A + 1, c - 7), which the timers meet by
+       construction and which gives the same cycles at one rate.
+     - ``top_pfc_rx`` and ``top_kp4_pfc_rx`` (``rate_doubled_in_pause``,
+       ``rate_quartered_in_pause``, ``rate_minimum_in_pause``,
+       ``rate_back_to_reset_in_pause``, ``rate_per_port_in_pause``,
+       ``rate_write_at_last_beat``) with the model's rate schedule, and the
+       model's own tests of the sums. The exact two-write case above is not
+       run at the top.
+   * - P7
+     - A reload of a timer that was still running in cycle A but expired
+       before the load reached it dropped ``tx_pause`` for 1 to 3 cycles,
+       where the text promised no fall for a reload of a running timer.
+     - low
+     - No fall is promised only when the later frame's cycle A lies within the
+       cycles in which the earlier pause must be high. Later than that, a short
+       low gap is allowed.
+     - ``top_pfc_rx`` and ``top_kp4_pfc_rx`` (``load_at_expiry``), unit tests
+       ``pfc_rx_kp1`` and ``pfc_rx_kp4`` (``reload_while_running``).
+   * - P8
+     - The 16-cycle bound from ``qreqn`` to ``tx_pause`` holds only for a PFC
+       frame that is the first the MAC offers after the stop, with back-to-back
+       beats. A KP4 MAC that paces the beats, or a data frame queued ahead,
+       breaks it.
+     - low
+     - The bound is stated for that case.
+     - ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
+       (``qchannel_with_pause_timers``). A frame queued behind data is not
+       tested.
+   * - P9
+     - The stuck window did not hold for a ``TICK_DIV`` of 0, which ticks in
+       every cycle, nor for a ``PFC_RX_LIMIT`` write during the pause.
+     - low
+     - A ``TICK_DIV`` of 0 counts as 1, the window holds with both values
+       unchanged from the rise, and a limit already passed sets the bit at the
+       next tick.
+     - ``top_pfc_rx`` and ``top_kp4_pfc_rx`` (``stuck_watch``),
+       ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
+       (``disable_in_mid_pause_idle``). A ``TICK_DIV`` of 0 and a limit write
+       in mid-pause are not tested.
+   * - P10
+     - A stop request was denied in the cycle after the last timer stopped
+       and in the cycles of a pause event with every time 0, where the text
+       said a stop is accepted with no timer running.
+     - low
+     - Those denials are allowed.
+     - Not tested on its own; ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
+       (``qchannel_with_pause_timers``) run the deny and accept cases.
