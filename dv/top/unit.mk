@@ -269,3 +269,5 @@ top_kp4_pfc_rx_random.TOP := kp_top
 top_kp4_pfc_rx_random.SOURCES := rtl/kp4.f
 top_kp4_pfc_rx_random.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_pfc_rx_random.MODULE := test_top_pfc_rx_random
+top_pfc_rx_random.SEED := 11
+top_kp4_pfc_rx_random.SEED := 11
