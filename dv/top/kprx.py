@@ -121,6 +121,7 @@ class NicTransmit:
         self.falls = [[[] for _ in range(PRIOS)] for _ in range(self.num_ports)]
         self.violations = 0
         self.reported = set()
+        self.reset_cycles = set()
         self.enabled = True
         self.wake = Event()
 
@@ -149,6 +150,9 @@ class NicTransmit:
         seen = self.bit(port, prio)
         cycle = first
         while cycle <= last:
+            if cycle in self.reset_cycles:
+                cycle += 1
+                continue
             wanted = self.timers.expect(port, prio, cycle)
             if wanted is not EITHER and wanted != seen:
                 self._violation(port, prio, cycle, seen)
@@ -178,7 +182,12 @@ class NicTransmit:
         self.value = new
 
     def reset(self, cycle):
-        """rst_n falls in cycle: the bits held up to it are checked under the old bounds."""
+        """rst_n falls in cycle: the bits held up to it are checked under the old bounds.
+
+        The bits may fall anywhere in that cycle, and the monitor can wake in it before they do, so the cycle
+        itself is not checked.
+        """
+        self.reset_cycles.add(cycle)
         self.check_until(cycle - 1)
         self.timers.reset(cycle)
         self.poke()
