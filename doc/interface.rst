@@ -825,7 +825,13 @@ consumed     any other control frame, 802.3x PAUSE (opcode 0x0001) included    `
 The port's MAC address is the one that PFC frames are sent from, with
 ``MAC_HI`` bits 15:8 as destination byte 0 and ``MAC_LO`` bits 7:0 as byte 5.
 Both registers reset to zero, so until software sets them a PFC frame to
-00-00-00-00-00-00 is acted on as one to the port's own address.
+00-00-00-00-00-00 is acted on as one to the port's own address. A frame's
+destination is compared with the address that the two registers hold in the
+cycle after its first beat is accepted, and a write is in force from the cycle
+in which its ``s_axil_bvalid`` rises. Between the two writes of a new address
+the registers hold a mix of the old and the new, so software changes the
+address while the partner is quiet or accepts that frames in that window may
+be consumed.
 A frame that starts while the port is out of sync is discarded as given under
 Frame boundaries, whatever its EtherType. These rules hold on a disabled port
 too, because a port follows frame boundaries while disabled, so pause reception
@@ -1016,6 +1022,8 @@ Offset   Name            Type  Reset       Fields
 =======  ==============  ====  ==========  ===================================================
 
 ``DSCP_MAP`` resets so that every DSCP maps to its class selector (DSCP >> 3).
+A read of ``PFC_RX_PAUSE`` returns ``tx_pause`` as it stood in one cycle
+between the acceptance of the read address and the rise of ``s_axil_rvalid``.
 A value written to ``MAX_FRAME`` above 16,320 is stored as 16,320 and one below
 64 as 64, so a frame never needs more than 255 cells and a runt is never cut.
 
