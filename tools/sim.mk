@@ -16,13 +16,8 @@ sim_design_args = --top $($(1).TOP) $(addprefix -G,$($(1).PARAMS)) \
   $(call sim_sources,$(1))
 sim_key = $(subst =,~,$(subst $(space),|,$(strip $($(1).TOP) $($(1).PARAMS) $($(1).INCDIRS) $($(1).DEFINES) $(call sim_sources,$(1)))))
 
-# --x-initial-edge takes a random start value as a change from X, as the
-# four-state simulator does, so the synchronized reset falls in every seed.
-# Without it a seed that starts that net at 0 gives it no falling edge, and the
-# registers behind a closed clock gate keep their random values through reset,
-# which the async reset pins of the cells would not allow.
 VERILATOR_BUILD_FLAGS := --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
-  --assert --timing --timescale $(SIM_TIMESCALE) -Wno-fatal -Werror-IMPLICIT --x-assign unique --x-initial unique --x-initial-edge
+  --assert --timing --timescale $(SIM_TIMESCALE) -Wno-fatal -Werror-IMPLICIT --x-assign unique --x-initial unique
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # Line and branch coverage and the checkers' cover points are collected in every
