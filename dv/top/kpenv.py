@@ -17,6 +17,8 @@ from kpmac import FrameQueue, MacDriver, WireFrame, wire_record  # noqa: E402
 from kpmodel import KpModel, Meta, QpEntry, packets, qp_data, regs  # noqa: E402
 
 CLK_NS = 3
+# stages of the reset synchronizer in kp_top
+RESET_STAGES = 2
 HOST_BYTES = 64
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -55,6 +57,13 @@ class KpEnv:
         self.reset_listeners = []
 
         dut.rst_n.value = Immediate(1)
+        # A two-state model can start the synchronized reset at 0, and rst_n falling then
+        # gives that net no edge, so registers behind closed clock gates keep their start
+        # values through reset. The synchronizer starts released instead, so the fall of
+        # rst_n is an edge, as it is from X in a four-state simulation.
+        if cocotb.SIM_NAME.lower().startswith("verilator"):
+            for stage in range(RESET_STAGES):
+                dut.u_reset_sync.g_stage[stage].sync_q.value = Immediate(1)
         dut.qreqn.value = 1
         dut.scan_en.value = 0
         dut.pfc_gnt.value = 0
