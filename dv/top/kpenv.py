@@ -57,13 +57,16 @@ class KpEnv:
         self.reset_listeners = []
 
         dut.rst_n.value = Immediate(1)
-        # A two-state model can start the synchronized reset at 0, and rst_n falling then
+        # A two-state start can put the synchronized reset at 0, and rst_n falling then
         # gives that net no edge, so registers behind closed clock gates keep their start
-        # values through reset. The synchronizer starts released instead, so the fall of
-        # rst_n is an edge, as it is from X in a four-state simulation.
-        if cocotb.SIM_NAME.lower().startswith("verilator"):
+        # values through reset. The synchronizer of the RTL starts released instead, so the
+        # fall of rst_n is an edge, as it is from X. A netlist has no such scope and starts
+        # from X.
+        if hasattr(dut, "u_reset_sync"):
             for stage in range(RESET_STAGES):
                 dut.u_reset_sync.g_stage[stage].sync_q.value = Immediate(1)
+        else:
+            self.log.info("no reset synchronizer scope, so the start values are left as they are")
         dut.qreqn.value = 1
         dut.scan_en.value = 0
         dut.pfc_gnt.value = 0
