@@ -3,7 +3,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from kp4env import PortsEnv, check_interrupt
 from kpenv import packets, regs, watchdog
-from test_top_pfc_rx_sys import P_PFC_RX_LIMIT, P_PFC_RX_STUCK, RxEnv, enable_all, time_for
+from kprx import pfc_frame
+from test_top_pfc_rx_sys import SysEnv, enable_all, time_for
 
 QPNS = (0x000A01, 0x000A02, 0x010A03, 0x000A04)
 FILLER_PRIO = 7
@@ -204,7 +205,7 @@ async def pfc_refresh_xon_and_headroom(dut):
 @cocotb.test()
 async def pfc_rx_stuck(dut):
     """A received pause held past PFC_RX_LIMIT sets PFC_RX_STUCK within its bounds and raises the cause once."""
-    env = RxEnv(dut, seed=575)
+    env = SysEnv(dut, seed=575)
     ports = env.num_ports
     tick_div = 20
     limit = 10
@@ -214,7 +215,7 @@ async def pfc_rx_stuck(dut):
 
     async def stuck_reads(port, rise, until):
         """PFC_RX_STUCK read back to back, judged against the bounds from the cycle tx_pause rose."""
-        addr = regs.port_reg(port, P_PFC_RX_STUCK)
+        addr = regs.port_reg(port, regs.P_PFC_RX_STUCK)
         while env.cycle < until:
             issued = env.cycle
             value = await env.read(addr)
@@ -227,18 +228,22 @@ async def pfc_rx_stuck(dut):
                           f"latest {latest}")
 
     async def pause(port, cycles):
-        record = env.control(port, enables=1 << prio, times=[time_for(env, cycles)] * 8)
+        record = env.queue(port, pfc_frame([time_for(env, cycles, port)] * 8, enables=1 << prio))
         await env.accepted(record)
         bit = 8 * port + prio
         while not int(dut.tx_pause.value) >> bit & 1:
             await RisingEdge(dut.clk)
         return env.cycle
 
+    async def timers_out(port=None):
+        await env.rx.wait_idle(port)
+        await ClockCycles(dut.clk, 4)
+
     async def body():
         await env.bring_up()
         await env.write(regs.TICK_DIV, tick_div)
         for port in range(ports):
-            await env.write(regs.port_reg(port, P_PFC_RX_LIMIT), limit)
+            await env.write(regs.port_reg(port, regs.P_PFC_RX_LIMIT), limit)
         await enable_all(env)
 
         for port in range(ports):
@@ -247,27 +252,27 @@ async def pfc_rx_stuck(dut):
             await check_interrupt(env, INT_PFC_RX_STUCK, "PFC_RX_STUCK")
 
             # cleared during the pause, the bit stays clear until the priority is released and stuck again
-            await env.write(regs.port_reg(port, P_PFC_RX_STUCK), 1 << prio)
+            await env.write(regs.port_reg(port, regs.P_PFC_RX_STUCK), 1 << prio)
             await ClockCycles(dut.clk, 2 * latest)
-            value = await env.read(regs.port_reg(port, P_PFC_RX_STUCK))
+            value = await env.read(regs.port_reg(port, regs.P_PFC_RX_STUCK))
             status = await env.read(regs.INT_STATUS)
             if value or status >> INT_PFC_RX_STUCK & 1:
                 env.error(f"port {port}: PFC_RX_STUCK 0x{value:02x}, INT_STATUS 0x{status:02x} after the bit was "
                           f"cleared in the same pause")
-            await env.until(env.watch.last_end() + 4)
+            await timers_out(port)
             rise = await pause(port, 800)
             await stuck_reads(port, rise, rise + latest + 40)
-            await env.until(env.watch.last_end() + 4)
-            await env.write(regs.port_reg(port, P_PFC_RX_STUCK), 1 << prio)
+            await timers_out(port)
+            await env.write(regs.port_reg(port, regs.P_PFC_RX_STUCK), 1 << prio)
             await env.write(regs.INT_STATUS, 1 << INT_PFC_RX_STUCK)
 
         # a limit of 0 turns the watch off
         for port in range(ports):
-            await env.write(regs.port_reg(port, P_PFC_RX_LIMIT), 0)
+            await env.write(regs.port_reg(port, regs.P_PFC_RX_LIMIT), 0)
             await pause(port, 800)
-        await env.until(env.watch.last_end() + 4)
+        await timers_out()
         for port in range(ports):
-            value = await env.read(regs.port_reg(port, P_PFC_RX_STUCK))
+            value = await env.read(regs.port_reg(port, regs.P_PFC_RX_STUCK))
             if value:
                 env.error(f"port {port}: PFC_RX_STUCK 0x{value:02x} with PFC_RX_LIMIT of 0")
         status = await env.read(regs.INT_STATUS)
