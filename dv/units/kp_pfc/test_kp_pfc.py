@@ -584,6 +584,12 @@ async def random_traffic(dut):
     dut._log.info("%d cycles with a leave held by a decision", held)
     assert held, "the traffic never held a leave for a decision"
 
+    # a refresh can be on the wire when the traffic ends, so the counts are taken between frames
+    for _ in range(1000):
+        if all(mac.streaming is None for mac in bench.macs):
+            break
+        await bench.wait(1)
+
     # every frame carries the live state at its grant and the priorities that left since the last frame
     for port in range(bench.num_ports):
         frames = bench.frames(port)
