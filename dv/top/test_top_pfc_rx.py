@@ -530,6 +530,91 @@ async def stuck_watch(dut):
     await run(env, body, 60000)
 
 
+@cocotb.test()
+async def stuck_watch_tick_and_limit(dut):
+    """Review row P9: a TICK_DIV of 0 ticks in every cycle, so the stuck window counts it as 1, and a
+    PFC_RX_LIMIT written in mid-pause below the ticks already counted sets PFC_RX_STUCK at the next tick."""
+    env = PfcRxEnv(dut, seed=820)
+    port = last_port(env)
+    prio = 5
+    status_addr = regs.port_reg(port, regs.P_PFC_RX_STUCK)
+    limit_addr = regs.port_reg(port, regs.P_PFC_RX_LIMIT)
+
+    async def irq_rise():
+        await RisingEdge(dut.irq)
+        return env.edge_index()
+
+    def rises(record):
+        return [c for c in env.nic.rises[port][prio] if c > accept_cycle(record)]
+
+    def first_rise(record):
+        rise = rises(record)
+        if not rise:
+            env.error(f"priority {prio} never rose")
+            return None
+        return rise[0]
+
+    async def clear():
+        await env.rx.wait_idle(port)
+        await env.write(status_addr, 1 << prio)
+        await env.write(regs.INT_STATUS, 1 << regs.INT_PFC_RX_STUCK)
+        await settle(env, 4)
+        if await env.read(status_addr) or int(dut.irq.value):
+            env.error("PFC_RX_STUCK or irq still set after the pause ended and both were cleared")
+
+    async def body():
+        limit = 40
+        await env.bring_up(enables=0xFF, port_regs={regs.P_PFC_RX_LIMIT: limit},
+                           global_regs={regs.TICK_DIV: 0, regs.INT_ENABLE: 1 << regs.INT_PFC_RX_STUCK})
+        q = quantum(env.rx.timers.rate[port])
+
+        # a TICK_DIV of 0
+        task = cocotb.start_soon(irq_rise())
+        record = queue(env, pfc_frame({prio: math.ceil(4 * limit / q) + 4}), port)
+        await env.wait_mac()
+        seen = await task
+        rise = first_rise(record)
+        if rise is None:
+            return
+        earliest, latest = stuck_window(rise, limit, 1)
+        env.log.info("TICK_DIV 0: stuck set in cycle rise + %d, bound %d to %d", seen - rise, earliest - rise,
+                     latest - rise)
+        if not earliest <= seen <= latest:
+            env.error(f"PFC_RX_STUCK with TICK_DIV 0 set in cycle {seen}, outside {earliest} to {latest}")
+        env.model.pfc_rx_stuck(port, prio)
+        await clear()
+
+        # a limit written in mid-pause, below the ticks counted since the rise
+        tick_div = 24
+        await env.write(regs.TICK_DIV, tick_div)
+        await env.write(limit_addr, 0)
+        record = queue(env, pfc_frame({prio: math.ceil(40 * tick_div / q)}), port)
+        await env.wait_mac()
+        while not rises(record) and env.edge_index() < accept_cycle(record) + 2 * SETTLE:
+            await settle(env, 1)
+        rise = first_rise(record)
+        if rise is None:
+            return
+        await settle(env, max(rise + 12 * tick_div - env.edge_index(), 1))
+        if await env.read(status_addr) or int(dut.irq.value):
+            env.error("PFC_RX_STUCK set with PFC_RX_LIMIT of 0")
+        task = cocotb.start_soon(irq_rise())
+        issued = env.edge_index()
+        await env.write(limit_addr, 2)
+        written = env.edge_index()
+        seen = await task
+        env.log.info("limit written in mid-pause: stuck set %d cycles after the write returned, bound %d",
+                     seen - written, tick_div + SETTLE)
+        if not issued <= seen <= written + tick_div + SETTLE:
+            env.error(f"PFC_RX_STUCK set in cycle {seen} for a limit written from cycle {issued} to {written}, "
+                      f"not by the next tick")
+        env.model.pfc_rx_stuck(port, prio)
+        await clear()
+        await env.write(regs.INT_ENABLE, 0)
+
+    await run(env, body, 60000)
+
+
 def reset_rate(env):
     return DEFAULT_RATE[env.num_ports]
 
