@@ -631,10 +631,9 @@ it does, because the RTL meets the requirement and the text was wrong or open.
      - A ``TICK_DIV`` of 0 counts as 1, the window holds with both values
        unchanged from the rise, and a limit already passed sets the bit at the
        next tick.
-     - ``top_pfc_rx`` and ``top_kp4_pfc_rx`` (``stuck_watch``),
-       ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
-       (``disable_in_mid_pause_idle``). A ``TICK_DIV`` of 0 and a limit write
-       in mid-pause are not tested.
+     - ``top_pfc_rx`` and ``top_kp4_pfc_rx`` (``stuck_watch``,
+       ``stuck_watch_tick_and_limit``), ``top_pfc_rx_sys`` and
+       ``top_kp4_pfc_rx_sys`` (``disable_in_mid_pause_idle``).
    * - P10
      - A stop request was denied in the cycle after the last timer stopped
        and in the cycles of a pause event with every time 0, where the text
