@@ -29,7 +29,9 @@ NIC transmit
     cycles in which each bit rose and fell (rises[port][prio], falls[port][prio]). The monitor wakes only when
     tx_pause changes or a bound begins, so a long pause costs a few wake-ups. Register writes that the timers
     depend on go through it: write_enable(port, value), write_rate(port, value). PfcRxEnv is an environment
-    of either build with a PfcRx on every port, a beat every cycle on the MAC and no lossless priority.
+    of either build with a PfcRx on every port, a beat every cycle on the MAC and no lossless priority. Its
+    queue(port, wire) puts a frame on a port's MAC, accept_cycle(record) gives the cycle in which the frame's
+    last beat was accepted, and irq_rise() waits for the next rise of irq.
 """
 import struct
 
@@ -41,6 +43,7 @@ from scapy.layers.l2 import Ether
 from scapy.packet import Raw
 
 from kpenv import DrivenEnv, KpEnv, packets, regs
+from kpmac import wire_record
 from kpmodel.pfcrx import (ACTED, CONSUMED, DATA, DEFAULT_RATE, EITHER, FCS, HIGH, LOW, MAX_TIME, OP_PAUSE,
                            OP_PFC, PRIOS, RUNT, SETTLE, SYNC, ControlClass, PauseTimers, classify, pause_bounds,
                            quantum, stuck_window)
@@ -105,6 +108,11 @@ def control_frame(opcode, payload=b"", dst=PFC_DST, src=PARTNER_MAC, length=64, 
     """Any MAC control frame: the opcode, then payload, padded to length."""
     frame = Ether(dst=dst, src=src, type=CONTROL_TYPE) / Raw(struct.pack(">H", opcode) + bytes(payload))
     return _finish(bytes(frame), length, tag, bad_fcs)
+
+
+def accept_cycle(record):
+    """Cycle in which the frame's last beat was accepted: recorded for an acted-on frame, else its end cycle."""
+    return getattr(record, "accept_cycle", record.end_cycle)
 
 
 class NicTransmit:
@@ -326,6 +334,18 @@ class PfcRxEnv(KpEnv):
     # no lossless priority here either, so the lossy environment's MAC check serves
     _pfc_mac = DrivenEnv._pfc_mac
 
+    def queue(self, port, wire, fcs_error=False, not_before=None):
+        """Queues wire bytes on the port's MAC, after the frames already queued there."""
+        record = wire_record(wire, port, fcs_error)
+        record.not_before = not_before
+        self.mac_queues[port].append(record)
+        return record
+
+    async def irq_rise(self):
+        """The cycle that ends at the next rising edge of irq."""
+        await RisingEdge(self.dut.irq)
+        return self.edge_index()
+
     async def _pfc_monitor(self):
         if self.pfc is None:
             return
@@ -377,5 +397,5 @@ class PfcRxEnv(KpEnv):
 
 __all__ = ["ACTED", "CONSUMED", "DATA", "DEFAULT_RATE", "EITHER", "FCS", "HIGH", "LOW", "MAX_TIME", "OP_PAUSE",
            "OP_PFC", "PFC_DST", "PARTNER_MAC", "PRIOS", "RUNT", "SETTLE", "SYNC", "ControlClass", "NicTransmit",
-           "PauseTimers", "PfcRx", "PfcRxEnv", "classify", "control_frame", "mac_string", "pause_bounds",
+           "PauseTimers", "PfcRx", "PfcRxEnv", "accept_cycle", "classify", "control_frame", "mac_string", "pause_bounds",
            "pause_frame", "pfc_frame", "port_mac", "quantum", "stuck_window"]

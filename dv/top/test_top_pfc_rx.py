@@ -2,28 +2,16 @@ import math
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 from kpenv import packets, regs, watchdog
 from kpmac import wire_record
-from kprx import (DEFAULT_RATE, HIGH, MAX_TIME, PRIOS, SETTLE, PfcRxEnv, control_frame, mac_string, pause_bounds,
-                  pause_frame, pfc_frame, quantum, stuck_window)
+from kprx import (DEFAULT_RATE, HIGH, MAX_TIME, PRIOS, SETTLE, PfcRxEnv, accept_cycle, control_frame, mac_string,
+                  pause_bounds, pause_frame, pfc_frame, quantum, stuck_window)
 
 OWN_MAC = 0x02A1B2C3D400
 OTHER_MAC = "02:a1:b2:c3:d4:ff"
 DEFAULT_PRIO = 5
-
-
-def queue(env, wire, port=0, fcs_error=False, not_before=None):
-    """Queues wire bytes on the port's MAC, after the frames already queued there."""
-    record = wire_record(wire, port, fcs_error)
-    record.not_before = not_before
-    env.mac_queues[port].append(record)
-    return record
-
-
-def accept_cycle(record):
-    return getattr(record, "accept_cycle", record.end_cycle)
 
 
 def beats(env, wire):
@@ -74,7 +62,7 @@ async def pause_and_resume_each_priority(dut):
             records = []
             for prio in range(PRIOS):
                 time = 200 + 10 * prio
-                records.append((prio, time, queue(env, pfc_frame({prio: time}), port)))
+                records.append((prio, time, env.queue(port, pfc_frame({prio: time}))))
             await env.wait_mac()
             await settle(env)
             seen = await env.rx.check_pause_register(port)
@@ -101,14 +89,14 @@ async def class_enable_subsets(dut):
         rng = random.Random(802)
         for enables in (0x55, 0xAA, 0x0F, 0xF0, 0x00, 0xFF00, 0x1FF, 0x81, 0x3C):
             times = [rng.randint(20, 160) for _ in range(PRIOS)]
-            queue(env, pfc_frame(times, enables=enables), port)
+            env.queue(port, pfc_frame(times, enables=enables))
             await env.wait_mac()
             await settle(env, rng.randint(5, 60))
         await env.rx.wait_idle(port)
 
         # timers run for priorities outside PFC_RX_EN without pausing them
         await env.rx.write_enable(port, 0x3C)
-        queue(env, pfc_frame([90] * PRIOS), port)
+        env.queue(port, pfc_frame([90] * PRIOS))
         await env.wait_mac()
         await settle(env)
         seen = await env.rx.check_pause_register(port)
@@ -127,10 +115,10 @@ async def time_zero_releases(dut):
 
     async def body():
         await env.bring_up(enables=0xFF)
-        queue(env, pfc_frame({2: 3000, 6: 3000}), port)
+        env.queue(port, pfc_frame({2: 3000, 6: 3000}))
         await env.wait_mac()
         await settle(env, 100)
-        release = queue(env, pfc_frame({2: 0, 3: 0, 5: 40}), port)
+        release = env.queue(port, pfc_frame({2: 0, 3: 0, 5: 40}))
         await env.wait_mac()
         await settle(env, 3 * SETTLE)
         accept = accept_cycle(release)
@@ -144,7 +132,7 @@ async def time_zero_releases(dut):
         # priority 6 runs on untouched
         if not env.nic.bit(port, 6):
             env.error("priority 6 fell when a frame that did not select it released priority 2")
-        queue(env, pfc_frame({6: 0}), port)
+        env.queue(port, pfc_frame({6: 0}))
         await env.wait_mac()
         await env.rx.wait_idle(port)
 
@@ -157,7 +145,7 @@ async def one_time(dut, seed, prio, time, max_cycles):
 
     async def body():
         await env.bring_up(enables=0xFF)
-        record = queue(env, pfc_frame({prio: time}), port)
+        record = env.queue(port, pfc_frame({prio: time}))
         await env.wait_mac()
         await env.rx.wait_idle(port)
         accept = accept_cycle(record)
@@ -202,11 +190,11 @@ async def refresh_before_expiry(dut):
     async def body():
         await env.bring_up(enables=0xFF)
         for second in (100, 10):
-            first = queue(env, pfc_frame({4: 100}), port)
+            first = env.queue(port, pfc_frame({4: 100}))
             await env.wait_mac()
             half = math.floor(50 * quantum(env.rx.timers.rate[port]))
             await settle(env, half)
-            reload = queue(env, pfc_frame({4: second}), port)
+            reload = env.queue(port, pfc_frame({4: second}))
             await env.wait_mac()
             await env.rx.wait_idle(port)
             rises = [cycle for cycle in env.nic.rises[port][4] if cycle > accept_cycle(first)]
@@ -230,7 +218,7 @@ async def back_to_back_control(dut):
         rng = random.Random(807)
         for _ in range(48):
             times = [rng.choice([0, rng.randint(1, 120)]) for _ in range(PRIOS)]
-            queue(env, pfc_frame(times, enables=rng.randint(0, 0xFF)), port)
+            env.queue(port, pfc_frame(times, enables=rng.randint(0, 0xFF)))
         await env.wait_mac()
         wanted = beats(env, pfc_frame({}))
         accepts = [accept for _port, accept, _control in env.rx.acted]
@@ -241,11 +229,11 @@ async def back_to_back_control(dut):
 
         # control frames between data frames
         for index in range(24):
-            queue(env, packets.udp_sized(rng.randint(60, 300), seed=index), port)
+            env.queue(port, packets.udp_sized(rng.randint(60, 300), seed=index))
             times = [rng.randint(0, 80) for _ in range(PRIOS)]
-            queue(env, pfc_frame(times, enables=rng.randint(1, 0xFF)), port)
+            env.queue(port, pfc_frame(times, enables=rng.randint(1, 0xFF)))
             if index % 3 == 0:
-                queue(env, pause_frame(rng.randint(0, 0xFFFF)), port)
+                env.queue(port, pause_frame(rng.randint(0, 0xFFFF)))
         await env.wait_mac()
         await env.rx.wait_idle(port)
 
@@ -260,12 +248,12 @@ async def events_beside_running_pause(dut):
 
     async def body():
         await env.bring_up(enables=0xFF)
-        held = queue(env, pfc_frame({5: 100}), port)
+        held = env.queue(port, pfc_frame({5: 100}))
         rng = random.Random(808)
         duration = math.ceil(101 * quantum(env.rx.timers.rate[port])) + 2 * SETTLE
         count = duration // beats(env, pfc_frame({})) + 1
         for _ in range(count):
-            queue(env, pfc_frame({2: rng.randint(0, 30)}), port)
+            env.queue(port, pfc_frame({2: rng.randint(0, 30)}))
         await env.wait_mac()
         await env.rx.wait_idle(port)
         offsets = pauses_once(env, port, 5, held, 100)
@@ -286,7 +274,7 @@ async def destination_addresses(dut):
             await env.rx.set_mac(port, own)
             for dst, prio in (("01:80:c2:00:00:01", 1), (mac_string(own), 3), (OTHER_MAC, 6),
                               (mac_string(own ^ (1 << 40)), 7)):
-                queue(env, pfc_frame({prio: 60}, dst=dst), port)
+                env.queue(port, pfc_frame({prio: 60}, dst=dst))
             await env.wait_mac()
             await env.rx.wait_idle(port)
             for prio, acted in ((1, True), (3, True), (6, False), (7, False)):
@@ -322,7 +310,7 @@ async def control_frame_rows(dut):
         await env.rx.set_mac(port, OWN_MAC)
         record = None
         for name, wire, fcs_error in cases:
-            record = queue(env, wire, port, fcs_error=fcs_error)
+            record = env.queue(port, wire, fcs_error=fcs_error)
             await env.wait_mac()
             await settle(env, 3 * SETTLE)
             env.log.info("%s: model %s", name, record.outcome.reason)
@@ -335,11 +323,11 @@ async def control_frame_rows(dut):
         # the same rows with the port disabled, where a data frame is discarded without a count
         all_ports = (1 << env.num_ports) - 1
         await env.enable(all_ports & ~(1 << port))
-        acted = queue(env, pfc_frame({2: 40}), port)
+        acted = env.queue(port, pfc_frame({2: 40}))
         for wire, fcs_error in ((pfc_frame(times, length=60), False), (pfc_frame(times), True),
                                 (pause_frame(7), False), (packets.with_fcs(packets.udp_sized(100)), False),
                                 (pfc_frame(times, tag=(3, 12)), False)):
-            queue(env, wire, port, fcs_error=fcs_error)
+            env.queue(port, wire, fcs_error=fcs_error)
         await env.wait_mac()
         await env.rx.wait_idle(port)
         pauses_once(env, port, 2, acted, 40)
@@ -357,7 +345,7 @@ async def enable_cleared_mid_pause(dut):
 
     async def body():
         await env.bring_up(enables=0xFF)
-        record = queue(env, pfc_frame({4: 600, 1: 600}), port)
+        record = env.queue(port, pfc_frame({4: 600, 1: 600}))
         await env.wait_mac()
         await settle(env, 50)
         cleared = await env.rx.write_enable(port, 0xEF)
@@ -399,7 +387,7 @@ async def load_at_expiry(dut):
         expiry_delay = env.rx.bounds(port, 0, time)[0] + 1
 
         # the rise latency of a lone load, to aim the sweep
-        first = queue(env, pfc_frame({prio: time}), port)
+        first = env.queue(port, pfc_frame({prio: time}))
         await env.wait_mac()
         await env.rx.wait_idle(port)
         aim = pauses_once(env, port, prio, first, time)
@@ -412,9 +400,9 @@ async def load_at_expiry(dut):
         async def sweep_round(offset):
             """One reload; returns the model's expiry and the cycle the reload reaches tx_pause, from A0."""
             start = env.edge_index() + 20
-            first = queue(env, pfc_frame({prio: time}), port, not_before=start)
+            first = env.queue(port, pfc_frame({prio: time}), not_before=start)
             target = start + frame_beats + expiry_delay - rise_delay + offset
-            reload = queue(env, pfc_frame({prio: time}), port, not_before=target - frame_beats)
+            reload = env.queue(port, pfc_frame({prio: time}), not_before=target - frame_beats)
             await env.wait_mac()
             await env.rx.wait_idle(port)
             a0, a1 = accept_cycle(first), accept_cycle(reload)
@@ -455,17 +443,13 @@ async def stuck_watch(dut):
     prio = 3
     status_addr = regs.port_reg(port, regs.P_PFC_RX_STUCK)
 
-    async def irq_rise():
-        await RisingEdge(dut.irq)
-        # irq follows INT_STATUS one cycle later, so the status bit is high from the cycle that ends at this edge
-        return env.edge_index()
-
     async def status():
         return await env.read(status_addr)
 
     async def stuck_pause(q):
-        record = queue(env, pfc_frame({prio: math.ceil(4 * limit * tick_div / q)}), port)
-        task = cocotb.start_soon(irq_rise())
+        record = env.queue(port, pfc_frame({prio: math.ceil(4 * limit * tick_div / q)}))
+        # irq follows INT_STATUS one cycle later, so the status bit is high from the cycle that ends at its edge
+        task = cocotb.start_soon(env.irq_rise())
         await env.wait_mac()
         seen = await task
         rise = [c for c in env.nic.rises[port][prio] if c > accept_cycle(record)]
@@ -486,7 +470,7 @@ async def stuck_watch(dut):
         q = quantum(env.rx.timers.rate[port])
 
         # shorter than the limit
-        queue(env, pfc_frame({prio: max(math.floor((limit - 1) * tick_div / q) - 4, 1)}), port)
+        env.queue(port, pfc_frame({prio: max(math.floor((limit - 1) * tick_div / q) - 4, 1)}))
         await env.wait_mac()
         await env.rx.wait_idle(port)
         if await status() or int(dut.irq.value):
@@ -520,7 +504,7 @@ async def stuck_watch(dut):
 
         # a limit of 0 turns the watch off
         await env.write(regs.port_reg(port, regs.P_PFC_RX_LIMIT), 0)
-        queue(env, pfc_frame({prio: math.ceil(4 * limit * tick_div / q)}), port)
+        env.queue(port, pfc_frame({prio: math.ceil(4 * limit * tick_div / q)}))
         await env.wait_mac()
         await env.rx.wait_idle(port)
         if await status() or await env.read(regs.INT_STATUS):
@@ -539,10 +523,6 @@ async def stuck_watch_tick_and_limit(dut):
     prio = 5
     status_addr = regs.port_reg(port, regs.P_PFC_RX_STUCK)
     limit_addr = regs.port_reg(port, regs.P_PFC_RX_LIMIT)
-
-    async def irq_rise():
-        await RisingEdge(dut.irq)
-        return env.edge_index()
 
     def rises(record):
         return [c for c in env.nic.rises[port][prio] if c > accept_cycle(record)]
@@ -569,8 +549,8 @@ async def stuck_watch_tick_and_limit(dut):
         q = quantum(env.rx.timers.rate[port])
 
         # a TICK_DIV of 0
-        task = cocotb.start_soon(irq_rise())
-        record = queue(env, pfc_frame({prio: math.ceil(4 * limit / q) + 4}), port)
+        task = cocotb.start_soon(env.irq_rise())
+        record = env.queue(port, pfc_frame({prio: math.ceil(4 * limit / q) + 4}))
         await env.wait_mac()
         seen = await task
         rise = first_rise(record)
@@ -588,7 +568,7 @@ async def stuck_watch_tick_and_limit(dut):
         tick_div = 24
         await env.write(regs.TICK_DIV, tick_div)
         await env.write(limit_addr, 0)
-        record = queue(env, pfc_frame({prio: math.ceil(40 * tick_div / q)}), port)
+        record = env.queue(port, pfc_frame({prio: math.ceil(40 * tick_div / q)}))
         await env.wait_mac()
         while not rises(record) and env.edge_index() < accept_cycle(record) + 2 * SETTLE:
             await settle(env, 1)
@@ -598,7 +578,7 @@ async def stuck_watch_tick_and_limit(dut):
         await settle(env, max(rise + 12 * tick_div - env.edge_index(), 1))
         if await env.read(status_addr) or int(dut.irq.value):
             env.error("PFC_RX_STUCK set with PFC_RX_LIMIT of 0")
-        task = cocotb.start_soon(irq_rise())
+        task = cocotb.start_soon(env.irq_rise())
         issued = env.edge_index()
         await env.write(limit_addr, 2)
         written = env.edge_index()
@@ -662,7 +642,7 @@ async def rate_in_pause(dut, seed, start, steps, length=600, prio=3, max_cycles=
         if start_rate != reset_rate(env):
             await env.rx.write_rate(port, start_rate)
         time = time_for(length, start_rate)
-        record = queue(env, pfc_frame({prio: time}), port)
+        record = env.queue(port, pfc_frame({prio: time}))
         await env.wait_mac()
         accept = accept_cycle(record)
         written = []
@@ -737,7 +717,7 @@ async def rate_per_port_in_pause(dut):
         records = []
         for index, prio in cases:
             time = time_for(600, env.rx.timers.rate[index])
-            records.append((index, prio, time, queue(env, pfc_frame({prio: time}), index)))
+            records.append((index, prio, time, env.queue(index, pfc_frame({prio: time}))))
         await env.wait_mac()
         await settle(env, 150)
         bvalid = await env.rx.write_rate(port, reset_rate(env) // 4)
@@ -788,7 +768,7 @@ async def rate_write_at_last_beat(dut):
         for round_index, offset in enumerate(range(-span - 1, span + 1)):
             value = rates[round_index % 2]
             start = env.edge_index() + 30
-            record = queue(env, pfc_frame({prio: time}), port, not_before=start)
+            record = env.queue(port, pfc_frame({prio: time}), not_before=start)
             aim = start + frame_beats - 1 + offset - latency - correction
             await ClockCycles(dut.clk, max(aim - env.edge_index() - 1, 1))
             bvalid = await env.rx.write_rate(port, value)

@@ -8,17 +8,13 @@ from cocotb.utils import get_sim_time
 from kpenv import CLK_NS, packets, regs, watchdog
 from kpmac import wire_record
 from kppower import LINE_BYTES_PER_CYCLE, QPNS, SLEEP_IDLE_US, ClockController
-from kprx import HIGH, LOW, PRIOS, SETTLE, PfcRxEnv, pause_bounds, pause_frame, pfc_frame, stuck_window
+from kprx import HIGH, LOW, PRIOS, SETTLE, PfcRxEnv, accept_cycle, pause_bounds, pause_frame, pfc_frame, stuck_window
 from test_top_qchannel import Channel, check_qactive, quiet_stop
 
 WAKE_BOUND = 16
 STUCK_LIMIT_US = 20
 SETTLE_PS = 100
 PERIOD_PS = CLK_NS * 1000
-
-
-def accept_cycle(record):
-    return getattr(record, "accept_cycle", record.end_cycle)
 
 
 class GatedClock(ClockController):
@@ -153,12 +149,6 @@ class SysEnv(PfcRxEnv):
             await self.qp_install(qpn)
         await self.enable((1 << self.num_ports) - 1)
 
-    def queue(self, port, wire, not_before=None):
-        record = wire_record(wire, port)
-        record.not_before = not_before
-        self.mac_queues[port].append(record)
-        return record
-
     def data(self, port, length, psn):
         wire = packets.with_fcs(packets.roce_sized(QPNS[port % len(QPNS)], length, psn=psn))
         return self.queue(port, wire)
@@ -281,14 +271,10 @@ async def disable_in_mid_pause(env, port, busy_port=None):
             await ClockCycles(env.dut.clk, 16)
 
     # the refreshes hold the pause past PFC_RX_LIMIT, which must set PFC_RX_STUCK once
-    async def irq_rise():
-        await RisingEdge(env.dut.irq)
-        return env.edge_index()
-
     stuck_addr = regs.port_reg(port, regs.P_PFC_RX_STUCK)
     await env.write(regs.port_reg(port, regs.P_PFC_RX_LIMIT), STUCK_LIMIT_US)
     await env.write(regs.INT_ENABLE, 1 << regs.INT_PFC_RX_STUCK)
-    irq = cocotb.start_soon(irq_rise())
+    irq = cocotb.start_soon(env.irq_rise())
 
     feeder = cocotb.start_soon(feed()) if busy_port is not None else None
     first = await env.accepted(env.queue(port, pfc_frame({prio: time, 5: 40})))
