@@ -171,12 +171,15 @@ Bits           Beat   Field
 81             first  marked CE by this block
 89:82          first  charged cells, the cell count that the credit return must give back
 92:90          first  received priority (used for buffer accounting and PFC)
-94:93          any    zero
+93             first  the packet carries a telemetry trailer (see Queue-depth telemetry)
+94             any    zero
 95             last   uncorrectable ECC error in a cell of this packet
 =============  =====  ==================================================================
 
 In a one-beat packet both the first-beat fields and bit 95 are present. For a
 packet that is not RoCEv2 the QPN, generation, opcode and PSN fields are zero.
+A packet without a trailer is F bytes long, where F is the frame length field
+of bits 18:5. A packet with a trailer is F + 4 bytes long.
 
 Credit return
 -------------
@@ -707,6 +710,121 @@ two frames ahead of the frame whose cells are being read. So besides the frames
 whose cells are held at the host output, up to two frames chosen before a
 higher strict priority frame arrived can still leave ahead of it.
 
+Queue-depth telemetry
+=====================
+
+A port can stamp two depths of each packet's accounting queue into the packet,
+so that the host sees how full the queue was when the packet arrived and when
+it left. The stamp is a 4-byte trailer that takes the place of the FCS, which
+the host stream otherwise leaves out. A stamped packet of frame length F
+(``host_tuser`` bits 18:5, without FCS) is delivered as F + 4 bytes, with the
+trailer in bytes F to F + 3 and ``host_tuser`` bit 93 set on its first beat.
+Bytes 0 to F - 1 are delivered exactly as without the trailer, so the ICRC, the
+IP and UDP lengths and every checksum still hold over them, and the length
+field stays F.
+
+The trailer is a 32-bit word in network byte order, so byte F holds bits 31:24.
+
+=======  ================  =====================================================
+Bits     Field             Meaning
+=======  ================  =====================================================
+31:28    reserved          zero
+27:14    ENQ_DEPTH         depth of the accounting queue at admission, in cells
+13:0     DEQ_DEPTH         depth of the accounting queue at dequeue, in cells
+=======  ================  =====================================================
+
+Both depths exclude the packet's own cells, so ``DEQ_DEPTH - ENQ_DEPTH`` is the
+net change of the queue while the packet waited. Each saturates at 16,383.
+
+A stamped packet has one host beat for each cell it was stored in, that is
+``ceil((F + 4) / 64)`` beats, and the last beat keeps ``(F + 3) mod 64 + 1``
+bytes. For F modulo 64 of 61, 62, 63 or 0 that is one beat more than the same
+packet without a trailer, and the trailer is split over the last two beats when
+F modulo 64 is 61, 62 or 63. Without a trailer the packet is delivered as
+given under Host packets, so software that leaves telemetry off sees no change.
+
+Enable
+------
+
+``TELEM.EN`` of the packet's ingress port decides whether it is stamped. The bit
+is sampled once for each packet, in the cycle its first cell is read from the
+buffer, and the whole packet follows that sample. A write of the bit therefore
+applies to packets still in the buffer, and not to packets whose cells were
+already read into the host output. Let B be the cycle in which
+``s_axil_bvalid`` of the write rises. A packet whose first beat was offered to
+the host before B takes the old value. A packet whose first beat is offered
+after the host has accepted 24 beats from cycle B on takes the new value. A
+packet in between takes one of the two, whole. The bit resets to 0.
+
+Enqueue depth
+-------------
+
+ENQ_DEPTH is the occupancy of the accounting queue (Pools) before the packet's
+own charge, the value that the queue judgement of ECN marking uses. It is taken
+for every admitted packet, ECT or not, RoCEv2 or not. A packet whose QP has a
+priority override is scheduled from another queue, but both of its depths are
+those of its accounting queue (port, received priority).
+
+Dequeue depth
+-------------
+
+DEQ_DEPTH is the occupancy of the accounting queue in the cycle the packet's
+first cell is read from the buffer, less the packet's stored cells
+``c = ceil((F + 4) / 64)``, and 0 if that is negative. The occupancy there
+includes the release of every cell read before that cycle and excludes the
+release of the packet's own first cell. The surplus of a frame charged more
+cells than it holds (Release) leaves the counters before its first cell is
+read, so at that cycle the packet's own charge is c, and DEQ_DEPTH counts the
+cells of the other packets charged to the queue.
+
+Exact values
+------------
+
+Neither sample cycle is visible at the ports, so the depths are exact only
+under these conditions.
+
+* ENQ_DEPTH is exact when, from the first beat of the earliest frame of the
+  queue still charged to the packet's admission decision, no cell of the queue
+  is read and no charge of the queue is released. It then equals the sum of
+  the charges n of the frames of the queue admitted before the packet. This
+  holds when the host output is full and ``host_tready`` is low, and every
+  frame of the queue is an IP frame that passes its checks and is charged the
+  cells it is stored in.
+* DEQ_DEPTH is exact when no frame of any port is accepted from the packet's
+  last beat to its first host beat, and every packet of its accounting queue
+  is in one scheduling queue. It then equals the stored cells of the packets of
+  the accounting queue that follow it and are still in the buffer.
+
+Under mixed traffic both samples fall in the window from the acceptance of the
+packet's first beat to the cycle its first beat is offered to the host, and
+each depth lies between the smallest and the largest occupancy of the
+accounting queue in that window, less c for DEQ_DEPTH. The occupancy follows
+the rules of Admission and Release. In port terms a frame of the queue is
+charged no earlier than the acceptance of its first beat and no later than the
+offer of its first host beat. Each cell is released no later than the offer of
+its host beat and, because the host output holds at most 16 cells read ahead,
+no earlier than 16 cells of host beats before it. The charge of a frame that
+fails its checks is released after the acceptance of its last beat. The
+ordering rules of Where requests meet settle a change that lands in the sample
+cycle.
+
+Other cases
+-----------
+
+===========================================  ===============================================
+Case                                         Trailer
+===========================================  ===============================================
+packet that is not RoCEv2                    stamped like a RoCEv2 packet
+packet marked CE by this block               stamped, the rewrite is in bytes before F
+packet with an uncorrectable ECC error       stamped, and bit 95 is set on its last beat
+one-beat packet (F of 60)                    one beat of 64 bytes, trailer in bytes 60 to 63
+queue in drop mode (storm watchdog)          its dropped frames stamp nothing, its packets
+                                             already buffered are stamped as usual
+frame dropped or rolled back                 never delivered, stamps nothing
+QP removed while its packets are buffered    stamped as usual, depths of the accounting queue
+reset                                        ``TELEM.EN`` returns to 0, buffered packets are lost
+===========================================  ===============================================
+
 PFC generation
 ==============
 
@@ -818,14 +936,16 @@ Case         Rule                                                              C
 runt         fewer than 64 bytes including FCS                                 ``DROP_RUNT``
 FCS error    ``tuser`` high on the last beat                                   ``DROP_FCS``
 acted on     exactly 64 bytes including FCS, destination 01-80-C2-00-00-01     ``PFC_RX_FRAMES``
-             or the port's MAC address, opcode 0x0101
+             or the port's MAC address when not zero, opcode 0x0101
 consumed     any other control frame, 802.3x PAUSE (opcode 0x0001) included    ``CTRL_DISCARD``
 ===========  ================================================================  ====================
 
 The port's MAC address is the one that PFC frames are sent from, with
 ``MAC_HI`` bits 15:8 as destination byte 0 and ``MAC_LO`` bits 7:0 as byte 5.
-Both registers reset to zero, so until software sets them a PFC frame to
-00-00-00-00-00-00 is acted on as one to the port's own address. A frame's
+Both registers reset to zero. A destination equal to the port's MAC address is
+acted on only while that address is not zero, so until software sets an
+address only 01-80-C2-00-00-01 is acted on, and a PFC frame to
+00-00-00-00-00-00 is consumed and counted in ``CTRL_DISCARD``. A frame's
 destination is compared with the address that the two registers hold in the
 cycle after its first beat is accepted, and a write is in force from the cycle
 in which its ``s_axil_bvalid`` rises. Between the two writes of a new address
@@ -1019,6 +1139,7 @@ Offset   Name            Type  Reset       Fields
 0x048    PFC_RX_LIMIT    RW    0           [15:0] stuck pause limit in microseconds, 0 = off
 0x04C    PFC_RX_PAUSE    RO    0           [7:0] the port's bits of ``tx_pause``
 0x050    PFC_RX_STUCK    W1C   0           [7:0] stuck pause status per priority
+0x054    TELEM           RW    0           [0] EN, telemetry trailer on the port's packets
 =======  ==============  ====  ==========  ===================================================
 
 ``DSCP_MAP`` resets so that every DSCP maps to its class selector (DSCP >> 3).
@@ -1202,6 +1323,13 @@ one cycle                                      cycle, and every counter counts e
                                                frame
 a stuck pause and a write of one to its        the bit stays set
 ``PFC_RX_STUCK`` bit in one cycle
+a packet's first cell read and a charge,       the order is free: DEQ_DEPTH includes the
+surplus release or rollback release of its     change or not; releases of cells read
+accounting queue in one cycle                  earlier are always included
+a packet's admission decision and a release    the order is free: ENQ_DEPTH includes the
+of its accounting queue in one cycle           release or not
+a ``TELEM`` write and the cycle a packet       the packet takes the old or the new value,
+samples it                                     whole
 =============================================  =============================================
 
 Errors

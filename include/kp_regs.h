@@ -52,6 +52,7 @@
 #define KP_REG_P_PFC_RX_LIMIT 0x0048u
 #define KP_REG_P_PFC_RX_PAUSE 0x004Cu
 #define KP_REG_P_PFC_RX_STUCK 0x0050u
+#define KP_REG_P_TELEM 0x0054u
 
 /* queue registers, all shadowed */
 #define KP_REG_P_PRIO_BASE 0x0100u
@@ -167,6 +168,14 @@
 #define KP_P_PFC_RX_RATE_MASK 0x0001FFFFu
 #define KP_P_PFC_RX_RATE_FRAC_BITS 8
 #define KP_P_PFC_RX_LIMIT_MASK 0x0000FFFFu
+
+/* telemetry trailer: TELEM.EN per port; the trailer is a big-endian word in
+ * bytes F to F + 3 of a packet whose host_tuser bit 93 is set */
+#define KP_P_TELEM_EN 0x00000001u
+#define KP_HOST_TUSER_TELEM_BIT 93
+#define KP_TT_ENQ_DEPTH_SHIFT 14
+#define KP_TT_DEQ_DEPTH_SHIFT 0
+#define KP_TT_DEPTH_MASK 0x3FFFu
 
 /* queue fields */
 #define KP_PP_ALPHA_MASK 0x0000000Fu

@@ -34,6 +34,10 @@ localparam KP_QP_GEN_W = 4;
 localparam KP_QP_ENTRIES = 4096;
 localparam KP_QP_ENTRY_W = 64;
 
+// queue-depth telemetry, depths in cells saturating at the field maximum
+localparam KP_DEPTH_W = 14;
+localparam [KP_DEPTH_W-1:0] KP_DEPTH_MAX = 14'h3FFF;
+
 // time
 localparam KP_TIME_W = 16;
 localparam KP_CNP_TIME_W = 13;

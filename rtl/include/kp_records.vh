@@ -38,7 +38,8 @@ localparam KP_DEC_MARK = 79;
 localparam KP_DEC_IPV_LSB = 80;
 localparam KP_DEC_L3OFF_LSB = 82;
 localparam KP_DEC_QPCHG = 87;
-localparam KP_DEC_W = 88;
+localparam KP_DEC_ENQD_LSB = 88;
+localparam KP_DEC_W = 102;
 
 // verdict, icrc to link
 localparam KP_VD_PORT_LSB = 0;
@@ -68,6 +69,7 @@ localparam KP_HM_MARK = 81;
 localparam KP_HM_CELLS_LSB = 82;
 localparam KP_HM_APRIO_LSB = 90;
 localparam KP_HM_META_W = 93;
+localparam KP_HM_TELEM = 93;
 localparam KP_HM_ECC = 95;
 localparam KP_HOST_USER_W = 96;
 
@@ -78,7 +80,13 @@ localparam KP_RS_BYTES_LSB = 2;
 localparam KP_RS_META_LSB = 9;
 localparam KP_RS_IPV_LSB = 102;
 localparam KP_RS_L3OFF_LSB = 104;
-localparam KP_RS_W = 109;
+localparam KP_RS_ENQD_LSB = 109;
+localparam KP_RS_W = 123;
+
+// telemetry trailer, a big-endian word in place of the fcs
+localparam KP_TT_DEQD_LSB = 0;
+localparam KP_TT_ENQD_LSB = 14;
+localparam KP_TT_W = 32;
 
 // release tag, echoed by the banks when a read is performed
 localparam KP_RL_PORT_LSB = 0;

@@ -40,6 +40,7 @@ localparam [15:0] KP_REG_P_PFC_RX_RATE = 16'h0044;
 localparam [15:0] KP_REG_P_PFC_RX_LIMIT = 16'h0048;
 localparam [15:0] KP_REG_P_PFC_RX_PAUSE = 16'h004C;
 localparam [15:0] KP_REG_P_PFC_RX_STUCK = 16'h0050;
+localparam [15:0] KP_REG_P_TELEM = 16'h0054;
 localparam [15:0] KP_REG_P_PRIO_BASE = 16'h0100;
 localparam [15:0] KP_REG_P_PRIO_STRIDE = 16'h0020;
 localparam [15:0] KP_REG_PP_FLOOR = 16'h0000;
