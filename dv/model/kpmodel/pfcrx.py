@@ -64,7 +64,8 @@ def is_control(wire):
 def classify(wire, fcs_error, port_mac, in_sync=True):
     """Class of a frame with its FCS: data frames, then the control frame rows in order.
 
-    port_mac is the port's address as six destination bytes. The class does not depend on CTRL.PORT_EN.
+    port_mac is the port's address as six destination bytes, which matches only while it is not zero. The class
+    does not depend on CTRL.PORT_EN.
     """
     if not in_sync:
         return ControlClass(SYNC)
@@ -76,7 +77,8 @@ def classify(wire, fcs_error, port_mac, in_sync=True):
         return ControlClass(FCS)
     opcode = int.from_bytes(wire[14:16], "big")
     dst = bytes(wire[0:6])
-    if len(wire) != PFC_BYTES or opcode != OP_PFC or dst not in (PFC_DST, bytes(port_mac)):
+    own = any(port_mac) and dst == bytes(port_mac)
+    if len(wire) != PFC_BYTES or opcode != OP_PFC or not (dst == PFC_DST or own):
         return ControlClass(CONSUMED)
     enables = wire[17]
     times = tuple(int.from_bytes(wire[18 + 2 * prio:20 + 2 * prio], "big") for prio in range(PRIOS))

@@ -55,6 +55,26 @@ def test_classify_destination():
     assert pfcrx.mac_bytes(0x02A1, 0xB2C3D4E5) == OWN_MAC
 
 
+def test_classify_zero_address():
+    zero = pfc_wire(TIMES, 0x01, dst="00:00:00:00:00:00")
+    assert classify(zero, False, NO_MAC).kind == pfcrx.CONSUMED
+    assert classify(zero, False, OWN_MAC).kind == pfcrx.CONSUMED
+    assert classify(pfc_wire(TIMES, 0x01), False, NO_MAC).kind == pfcrx.ACTED
+
+
+def test_model_zero_address_until_written():
+    model = model_with_port(False)
+    zero = pfc_wire(TIMES, 0xA5, dst="00:00:00:00:00:00")
+    assert model.receive(0, zero).control.kind == pfcrx.CONSUMED
+    model.write(regs.port_reg(0, regs.P_MAC_LO), 0xB2C3D4E5)
+    model.write(regs.port_reg(0, regs.P_MAC_HI), 0x02A1)
+    assert model.receive(0, zero).control.kind == pfcrx.CONSUMED
+    own = pfc_wire(TIMES, 0xA5, dst="02:a1:b2:c3:d4:e5")
+    assert model.receive(0, own).control.kind == pfcrx.ACTED
+    stats = model.port_stats[0]
+    assert stats["CTRL_DISCARD"] == 2 and stats["PFC_RX_FRAMES"] == 1
+
+
 def test_reserved_enable_bits_ignored():
     frame = classify(pfc_wire(TIMES, 0xFF00), False, NO_MAC)
     assert frame.kind == pfcrx.ACTED and frame.enables == 0 and frame.xoff_prios() == []
