@@ -267,6 +267,7 @@ module kp_top (
   wire [NUM_PORTS*64*KP_PRIO_W-1:0] cs_dscp_map;
   wire [NUM_PORTS*KP_PRIOS-1:0] cs_lossless_mask;
   wire [NUM_PORTS*48-1:0] cs_mac_addr;
+  wire [NUM_PORTS-1:0] cs_mac_set;
   wire [NUM_PORTS*16-1:0] cs_pause_quanta;
   wire [NUM_PORTS*20-1:0] cs_refresh;
   wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
@@ -323,6 +324,7 @@ module kp_top (
     .cs_port_en(cs_port_en),
     .cs_max_frame(cs_max_frame),
     .cs_mac_addr(cs_mac_addr),
+    .cs_mac_set(cs_mac_set),
     .cs_rx_hold(cs_rx_hold),
     .cs_rx_clk_en(cs_rx_clk_en),
     .ig_cell_valid(ig_cell_valid),
@@ -734,6 +736,7 @@ module kp_top (
     .cs_dscp_map(cs_dscp_map),
     .cs_lossless_mask(cs_lossless_mask),
     .cs_mac_addr(cs_mac_addr),
+    .cs_mac_set(cs_mac_set),
     .cs_pause_quanta(cs_pause_quanta),
     .cs_refresh(cs_refresh),
     .cs_headroom(cs_headroom),

@@ -24,7 +24,9 @@ module kp_csr_regs_chk #(
     input logic [          NQ-1:0] stuck_status,
     input logic [          NQ-1:0] cs_pfc_rx_en,
     input logic [NUM_PORTS*17-1:0] cs_pfc_rx_rate,
-    input logic [NUM_PORTS*16-1:0] cs_pfc_rx_limit
+    input logic [NUM_PORTS*16-1:0] cs_pfc_rx_limit,
+    input logic [NUM_PORTS*48-1:0] cs_mac_addr,
+    input logic [   NUM_PORTS-1:0] cs_mac_set
 );
 
   // the qp request is a valid held until ready, with its fields stable
@@ -102,6 +104,11 @@ module kp_csr_regs_chk #(
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     a_pfc_rx_rate_nonzero :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) cs_pfc_rx_rate[port*17+:17] != 17'd0);
+
+    // the own-address flag moves with the address it describes
+    a_mac_set :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        cs_mac_set[port] == (cs_mac_addr[port*48+:48] != 48'd0));
   end
 
   // a stuck pulse always lands, and a status bit moves only on its pulse or a write
@@ -154,5 +161,7 @@ bind kp_csr_regs kp_csr_regs_chk #(
     .stuck_status(stuck_status),
     .cs_pfc_rx_en(cs_pfc_rx_en),
     .cs_pfc_rx_rate(cs_pfc_rx_rate),
-    .cs_pfc_rx_limit(cs_pfc_rx_limit)
+    .cs_pfc_rx_limit(cs_pfc_rx_limit),
+    .cs_mac_addr(cs_mac_addr),
+    .cs_mac_set(cs_mac_set)
 );

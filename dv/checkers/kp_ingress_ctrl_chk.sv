@@ -14,10 +14,15 @@ module kp_ingress_ctrl_chk #(
     input logic               ctrl_runt,
     input logic               ctrl_fcs,
     input logic               ctrl_pause,
-    input logic               ctrl_discard
+    input logic               ctrl_discard,
+    input logic               ctrl_first,
+    input logic               header_match,
+    input logic [       47:0] beat_dest,
+    input logic [       47:0] mac_addr
 );
 
   localparam int MIN_FRAME = 64;
+  localparam logic [47:0] PFC_GROUP = 48'h0180_C200_0001;
 
   // exactly one outcome for each control frame, at its last beat
   a_one_outcome :
@@ -53,6 +58,11 @@ module kp_ingress_ctrl_chk #(
   a_runt_short :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) ctrl_runt |-> count_total < MIN_FRAME);
 
+  // a header taken on the port's own address needs an address that is set
+  a_own_address_set :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      ctrl_first && header_match && (beat_dest != PFC_GROUP) |-> mac_addr != 48'd0);
+
 endmodule
 
 bind kp_ingress_ctrl kp_ingress_ctrl_chk #(
@@ -71,5 +81,9 @@ bind kp_ingress_ctrl kp_ingress_ctrl_chk #(
     .ctrl_runt   (ctrl_runt),
     .ctrl_fcs    (ctrl_fcs),
     .ctrl_pause  (ctrl_pause),
-    .ctrl_discard(ctrl_discard)
+    .ctrl_discard(ctrl_discard),
+    .ctrl_first  (ctrl_first),
+    .header_match(header_match),
+    .beat_dest   (beat_dest),
+    .mac_addr    (mac_addr)
 );

@@ -78,6 +78,7 @@ module kp_csr_pm (
     cs_dscp_map,
     cs_lossless_mask,
     cs_mac_addr,
+    cs_mac_set,
     cs_pause_quanta,
     cs_refresh,
     cs_headroom,
@@ -208,6 +209,7 @@ module kp_csr_pm (
   output wire [NUM_PORTS*64*KP_PRIO_W-1:0] cs_dscp_map;
   output wire [NUM_PORTS*KP_PRIOS-1:0] cs_lossless_mask;
   output wire [NUM_PORTS*48-1:0] cs_mac_addr;
+  output wire [NUM_PORTS-1:0] cs_mac_set;
   output wire [NUM_PORTS*16-1:0] cs_pause_quanta;
   output wire [NUM_PORTS*REFRESH_W-1:0] cs_refresh;
   output wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
@@ -418,6 +420,7 @@ module kp_csr_pm (
       .cs_dscp_map(cs_dscp_map),
       .cs_lossless_mask(cs_lossless_mask),
       .cs_mac_addr(cs_mac_addr),
+      .cs_mac_set(cs_mac_set),
       .cs_pause_quanta(cs_pause_quanta),
       .cs_refresh(cs_refresh),
       .cs_headroom(cs_headroom),

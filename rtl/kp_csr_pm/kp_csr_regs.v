@@ -45,6 +45,7 @@ module kp_csr_regs (
     cs_dscp_map,
     cs_lossless_mask,
     cs_mac_addr,
+    cs_mac_set,
     cs_pause_quanta,
     cs_refresh,
     cs_headroom,
@@ -190,6 +191,7 @@ module kp_csr_regs (
   output wire [NUM_PORTS*64*KP_PRIO_W-1:0] cs_dscp_map;
   output wire [NUM_PORTS*KP_PRIOS-1:0] cs_lossless_mask;
   output wire [NUM_PORTS*48-1:0] cs_mac_addr;
+  output wire [NUM_PORTS-1:0] cs_mac_set;
   output wire [NUM_PORTS*16-1:0] cs_pause_quanta;
   output wire [NUM_PORTS*REFRESH_W-1:0] cs_refresh;
   output wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
@@ -457,6 +459,7 @@ module kp_csr_regs (
       wire [KP_LEN_W-1:0] max_frame_clamp = (max_frame_raw > MAX_FRAME_HI) ? MAX_FRAME_HI :
           (max_frame_raw < MAX_FRAME_LO) ? MAX_FRAME_LO : max_frame_raw;
       reg [47:0] mac_addr_q;
+      reg mac_set_q;
       reg [PCP_MAP_W-1:0] pcp_map_q;
       reg [15:0] pause_quanta_q;
       reg [REFRESH_W-1:0] refresh_q;
@@ -473,6 +476,10 @@ module kp_csr_regs (
       wire [KP_PFC_RX_RATE_W-1:0] pfc_rx_rate_min = (pfc_rx_rate_raw == {KP_PFC_RX_RATE_W{1'b0}}) ?
           {{(KP_PFC_RX_RATE_W - 1) {1'b0}}, 1'b1} : pfc_rx_rate_raw;
 
+      // the nonzero flag is formed from the written value, to move at the same edge as the address
+      wire [31:0] mac_lo_next = (mac_addr_q[31:0] & wr_keep) | wr_set;
+      wire [15:0] mac_hi_next = (mac_addr_q[47:32] & wr_keep[16-1:0]) | wr_set[16-1:0];
+
       wire [DATA_W-1:0] cfg_value = {16'd0, lossless_q, 4'd0, default_prio_q, trust_dscp_q};
       integer d;
       integer i;
@@ -484,6 +491,7 @@ module kp_csr_regs (
           lossless_q <= {KP_PRIOS{1'b0}};
           max_frame_q <= KP_RST_MAX_FRAME[KP_LEN_W-1:0];
           mac_addr_q <= 48'd0;
+          mac_set_q <= 1'b0;
           pcp_map_q <= KP_RST_PCP_MAP[PCP_MAP_W-1:0];
           pause_quanta_q <= KP_RST_PAUSE_QUANTA[15:0];
           refresh_q <= KP_RST_REFRESH[REFRESH_W-1:0];
@@ -504,8 +512,14 @@ module kp_csr_regs (
               lossless_q <= (lossless_q & wr_keep[15:8]) | wr_set[15:8];
             end
             P_MAX_FRAME: max_frame_q <= max_frame_clamp;
-            P_MAC_LO: mac_addr_q[31:0] <= (mac_addr_q[31:0] & wr_keep) | wr_set;
-            P_MAC_HI: mac_addr_q[47:32] <= (mac_addr_q[47:32] & wr_keep[16-1:0]) | wr_set[16-1:0];
+            P_MAC_LO: begin
+              mac_addr_q[31:0] <= mac_lo_next;
+              mac_set_q <= (mac_lo_next != 32'd0) || (mac_addr_q[47:32] != 16'd0);
+            end
+            P_MAC_HI: begin
+              mac_addr_q[47:32] <= mac_hi_next;
+              mac_set_q <= (mac_hi_next != 16'd0) || (mac_addr_q[31:0] != 32'd0);
+            end
             P_PCP_MAP: pcp_map_q <= (pcp_map_q & wr_keep[PCP_MAP_W-1:0]) | wr_set[PCP_MAP_W-1:0];
             P_PAUSE_QUANTA: pause_quanta_q <= (pause_quanta_q & wr_keep[16-1:0]) | wr_set[16-1:0];
             P_REFRESH: refresh_q <= (refresh_q & wr_keep[REFRESH_W-1:0]) | wr_set[REFRESH_W-1:0];
@@ -594,6 +608,7 @@ module kp_csr_regs (
       assign cs_dscp_map[p*64*KP_PRIO_W+:64*KP_PRIO_W] = dscp_map_q;
       assign cs_lossless_mask[p*KP_PRIOS+:KP_PRIOS] = lossless_q;
       assign cs_mac_addr[p*48+:48] = mac_addr_q;
+      assign cs_mac_set[p] = mac_set_q;
       assign cs_pause_quanta[p*16+:16] = pause_quanta_q;
       assign cs_refresh[p*REFRESH_W+:REFRESH_W] = refresh_q;
       assign cs_headroom[p*KP_CNT_W+:KP_CNT_W] = headroom_q;

@@ -11,6 +11,7 @@ module kp_ingress (
     cs_port_en,
     cs_max_frame,
     cs_mac_addr,
+    cs_mac_set,
     cs_rx_hold,
     cs_rx_clk_en,
     ig_cell_valid,
@@ -53,6 +54,7 @@ module kp_ingress (
   input wire [NUM_PORTS-1:0] cs_port_en;
   input wire [NUM_PORTS*KP_LEN_W-1:0] cs_max_frame;
   input wire [NUM_PORTS*48-1:0] cs_mac_addr;
+  input wire [NUM_PORTS-1:0] cs_mac_set;
   input wire cs_rx_hold;
   input wire [NUM_PORTS-1:0] cs_rx_clk_en;
   output reg ig_cell_valid;
@@ -112,6 +114,7 @@ module kp_ingress (
           .port_en(cs_port_en[p]),
           .max_frame(cs_max_frame[p*KP_LEN_W+:KP_LEN_W]),
           .mac_addr(cs_mac_addr[p*48+:48]),
+          .mac_set(cs_mac_set[p]),
           .slot_grant(grant[p]),
           .slot_ready(port_ready[p]),
           .slot_data(port_data[p*KP_CELL_W+:KP_CELL_W]),

@@ -10,6 +10,7 @@ module kp_ingress_ctrl (
     beat_last,
     beat_user,
     mac_addr,
+    mac_set,
     ctrl_beat,
     ctrl_open,
     ctrl_runt,
@@ -60,6 +61,7 @@ module kp_ingress_ctrl (
   input wire beat_last;
   input wire beat_user;
   input wire [47:0] mac_addr;
+  input wire mac_set;
   output wire ctrl_beat;
   output wire ctrl_open;
   output wire ctrl_runt;
@@ -82,7 +84,8 @@ module kp_ingress_ctrl (
     beat_data[4*8+:8],
     beat_data[5*8+:8]
   };
-  wire dest_match = (beat_dest == PFC_GROUP) || (beat_dest == mac_addr);
+  // an address of zero is one not yet set, and matches no frame
+  wire dest_match = (beat_dest == PFC_GROUP) || (mac_set && (beat_dest == mac_addr));
   wire header_match = dest_match && (beat_opcode == PFC_OPCODE);
 
   wire ctrl_first = beat_valid && frame_idle && !open_q && beat_ctrl;

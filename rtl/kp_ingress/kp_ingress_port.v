@@ -11,6 +11,7 @@ module kp_ingress_port (
     port_en,
     max_frame,
     mac_addr,
+    mac_set,
     slot_grant,
     slot_ready,
     slot_data,
@@ -80,6 +81,7 @@ module kp_ingress_port (
   input wire port_en;
   input wire [KP_LEN_W-1:0] max_frame;
   input wire [47:0] mac_addr;
+  input wire mac_set;
   input wire slot_grant;
   output wire slot_ready;
   output wire [KP_CELL_W-1:0] slot_data;
@@ -222,6 +224,7 @@ module kp_ingress_port (
       .beat_last(ig_last_s1),
       .beat_user(ig_user_s1),
       .mac_addr(mac_addr),
+      .mac_set(mac_set),
       .ctrl_beat(ctrl_beat),
       .ctrl_open(ctrl_open),
       .ctrl_runt(ctrl_runt),

@@ -1,4 +1,4 @@
-"""Pause reception registers, counters, the stuck status and interrupt cause, and the busy term."""
+"""Pause reception registers, counters, the stuck status and interrupt cause, the busy term and the port address."""
 
 import random
 
@@ -9,6 +9,8 @@ from csr_bench import RESP_OKAY, RESP_SLVERR, CsrBench
 from csr_map import PRIOS, port_base, port_counter_addr, pfc_rx_rate_reset
 
 INT_STATUS = 0x00C
+MAC_LO = 0x008
+MAC_HI = 0x00C
 INT_ENABLE = 0x010
 INT_PFC_RX_STUCK = 1 << 6
 PFC_RX_EN = 0x040
@@ -305,3 +307,45 @@ async def pause_timer_busy(dut):
     dut.qreqn.value = 1
     await bench.wait(4)
     assert int(dut.qacceptn.value) == 1
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def mac_address_in_force(dut):
+    """A port's address and the flag that it is not zero change together, in the cycle in which the write's
+    s_axil_bvalid rises, under whole-word and single-lane writes to either register."""
+    bench = await start(dut)
+    port = bench.num_ports - 1
+    base = port_base(port)
+    bench.watch = ["cs_mac_addr", "cs_mac_set", "s_axil_bvalid"]
+    bench.samples = {}
+    # offset, data, bytes, and the address after the write
+    writes = [
+        (MAC_LO, 0x00000000, 4, 0x0000_0000_0000),
+        (MAC_HI, 0x0100, 2, 0x0100_0000_0000),
+        (MAC_LO + 3, 0x5A, 1, 0x0100_5A00_0000),
+        (MAC_HI, 0x00000000, 4, 0x0000_5A00_0000),
+        (MAC_LO + 3, 0x00, 1, 0x0000_0000_0000),
+        (MAC_HI + 1, 0x80, 1, 0x8000_0000_0000),
+        (MAC_HI, 0xFFFF0000, 4, 0x0000_0000_0000),
+        (MAC_LO, 0xFFFFFFFF, 4, 0x0000_FFFF_FFFF),
+        (MAC_LO + 1, 0x0000, 2, 0x0000_FF00_00FF),
+        (MAC_LO, 0x00000000, 4, 0x0000_0000_0000),
+    ]
+    address = 0
+    for offset, data, length, after in writes:
+        mark = len(bench.samples.get("s_axil_bvalid", []))
+        await bench.write_ok(base + offset, data, length=length)
+        await bench.wait(2)
+        bvalid = bench.samples["s_axil_bvalid"]
+        rise = next(i for i in range(max(mark, 1), len(bvalid)) if bvalid[i] and not bvalid[i - 1])
+        for index, want in ((rise - 1, address), (rise, after)):
+            got = (bench.samples["cs_mac_addr"][index] >> (48 * port)) & ((1 << 48) - 1)
+            flag = (bench.samples["cs_mac_set"][index] >> port) & 1
+            assert got == want, f"write {data:#x} at {offset:#x}: address {got:012x}, expected {want:012x}"
+            assert flag == int(want != 0), f"write {data:#x} at {offset:#x}: flag {flag} with address {want:012x}"
+        changes = [i for i in range(mark + 1, len(bvalid))
+                   if bench.samples["cs_mac_set"][i] != bench.samples["cs_mac_set"][i - 1]]
+        assert changes in ([], [rise]), f"write {data:#x} at {offset:#x}: flag moved at {changes}, bvalid at {rise}"
+        address = after
+    assert bench.output("cs_mac_set", 0, bench.num_ports) == 0
+    assert bench.output("cs_mac_addr", 0, 48 * bench.num_ports) == 0

@@ -197,6 +197,8 @@ class IngressBench:
         dut.cs_port_en.value = self.port_en
         dut.cs_max_frame.value = sum(v << (14 * p) for p, v in enumerate(self.max_frame))
         dut.cs_mac_addr.value = sum(v << (48 * p) for p, v in enumerate(self.mac_addr))
+        # the register block's flag that the address is not zero
+        dut.cs_mac_set.value = sum(int(v != 0) << p for p, v in enumerate(self.mac_addr))
         dut.cs_rx_hold.value = self.hold
 
     def drive(self):

@@ -303,3 +303,71 @@ async def ctrl_queue_full(dut):
     for plan in plans:
         outcomes = plan.check()
         assert outcomes["pause"] == 20
+
+
+ZERO_ADDRESS = bytes(6)
+
+
+def address_mix(bench, port, count=6):
+    """PFC frames to the zero address, the group address and the port's address, with their expected outcome."""
+    own = bench.mac_addr[port].to_bytes(6, "big")
+    frames = []
+    for _ in range(count):
+        frames.append((pfc_frame(bench.rng, destination=ZERO_ADDRESS, vector=0xFF), "discard"))
+        frames.append((pfc_frame(bench.rng, destination=PFC_GROUP), "pause"))
+        frames.append((pfc_frame(bench.rng, destination=own, vector=0xFF), "pause" if any(own) else "discard"))
+    bench.rng.shuffle(frames)
+    return frames
+
+
+async def send_mix(bench, plans):
+    wanted = []
+    for plan in plans:
+        mix = address_mix(bench, plan.port)
+        for frame, _ in mix:
+            plan.send(frame, gap_after=bench.rng.randrange(2), beat_gap_rate=bench.rng.choice((0.0, 0.3)))
+        wanted.append({kind: sum(1 for _, want in mix if want == kind) for kind in ("pause", "discard")})
+    await bench.drain()
+    for plan, want in zip(plans, wanted):
+        outcomes = plan.check()
+        got = {kind: outcomes[kind] for kind in want}
+        assert got == want, f"port {plan.port} at address {bench.mac_addr[plan.port]:012x}: {got}, expected {want}"
+
+
+@cocotb.test()
+async def ctrl_zero_address(dut):
+    """A PFC frame to 00-00-00-00-00-00 is consumed while the port has no address, after an address is written
+    and after it is written back to zero; frames to a written address are acted on, each port on its own."""
+    bench = IngressBench(dut, 28)
+    await bench.start(port_en=0)
+    for port in range(bench.num_ports):
+        bench.send(port, data_frame(bench.rng, 70))
+    await bench.drain()
+    for port in range(bench.num_ports):
+        assert bench.take_cells(port) == [] and bench.take_events(port) == [0] * EV_COUNT
+        assert bench.ctrl_log[port] == []
+    bench.set_port_en((1 << bench.num_ports) - 1)
+    plans = [PortPlan(bench, port) for port in range(bench.num_ports)]
+
+    # no address set on any port
+    await send_mix(bench, plans)
+
+    # an address on the even ports only
+    for port in range(0, bench.num_ports, 2):
+        bench.mac_addr[port] = 0x02_00_00_00_00_00 | bench.rng.randrange(1, 1 << 40)
+    bench.apply()
+    await send_mix(bench, plans)
+
+    # every port set, with port 0 nonzero in only its MAC_LO or only its MAC_HI bits
+    for single in (0x0000_0000_0001, 0x0001_0000_0000):
+        for port in range(bench.num_ports):
+            bench.mac_addr[port] = 0x02_00_00_00_00_00 | bench.rng.randrange(1, 1 << 40)
+        bench.mac_addr[0] = single
+        bench.apply()
+        await send_mix(bench, plans)
+
+    # written back to zero
+    for port in range(bench.num_ports):
+        bench.mac_addr[port] = 0
+    bench.apply()
+    await send_mix(bench, plans)
