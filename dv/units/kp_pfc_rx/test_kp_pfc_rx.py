@@ -137,6 +137,40 @@ async def enable_cleared_and_set(dut):
     await idle_check(bench)
 
 
+def busy_low_from(bench, port, events):
+    """First edge at which every timer of the port that the events loaded must have stopped."""
+    ends = [event.bounds(prio)[1] for event in events if event.port == port
+            for prio in range(PRIOS) if (event.enable >> prio) & 1 and event.times[prio]]
+    return max(ends)
+
+
+@cocotb.test()
+async def timers_run_with_every_enable_clear(dut):
+    """Some timers of each port run with every PFC_RX_EN bit clear and no event: pr_busy holds while one must
+    run and falls once the last has expired, and bits set later in a second pause show for the rest of it."""
+    bench = await start(dut)
+    ports = range(bench.num_ports)
+    bench.en = [0x00] * bench.num_ports
+    times = [0, 3, 0, 40, 0, 0, 120, 0]
+    events = [bench.send(port, 0xFF if port % 2 == 0 else 0x5A, times) for port in ports]
+    await bench.until(span(bench, events))
+    for port in ports:
+        first = busy_low_from(bench, port, events)
+        for k in range(first, bench.cycle + 1):
+            assert not (bench.busy_trace[k] >> port) & 1, f"port {port}: pr_busy high at edge {k}, stopped by {first}"
+    bench.check()
+    await idle_check(bench)
+
+    bench.rate = [65536] * bench.num_ports
+    events = [bench.send(port, 0xFF, [0, 5, 0, 60, 0, 200, 0, 9]) for port in ports]
+    await bench.wait(150)
+    assert bench.pause_trace[bench.cycle] == 0
+    bench.en = [0xFF] * bench.num_ports
+    await bench.until(span(bench, events))
+    bench.check()
+    await idle_check(bench)
+
+
 @cocotb.test()
 async def all_ports_every_cycle(dut):
     bench = await start(dut)
