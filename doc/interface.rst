@@ -818,17 +818,19 @@ Case         Rule                                                              C
 runt         fewer than 64 bytes including FCS                                 ``DROP_RUNT``
 FCS error    ``tuser`` high on the last beat                                   ``DROP_FCS``
 acted on     exactly 64 bytes including FCS, destination 01-80-C2-00-00-01     ``PFC_RX_FRAMES``
-             or the port's MAC address, opcode 0x0101
+             or the port's MAC address when not zero, opcode 0x0101
 consumed     any other control frame, 802.3x PAUSE (opcode 0x0001) included    ``CTRL_DISCARD``
 ===========  ================================================================  ====================
 
 The port's MAC address is the one that PFC frames are sent from, with
 ``MAC_HI`` bits 15:8 as destination byte 0 and ``MAC_LO`` bits 7:0 as byte 5.
-Both registers reset to zero, so until software sets them a PFC frame to
-00-00-00-00-00-00 is acted on as one to the port's own address. A frame's
-destination is compared with the address that the two registers hold in the
-cycle after its first beat is accepted, and a write is in force from the cycle
-in which its ``s_axil_bvalid`` rises. Between the two writes of a new address
+Both registers reset to zero. A destination equal to the port's MAC address is
+acted on only while that address is not zero, so until software sets an address
+only 01-80-C2-00-00-01 is acted on, and a PFC frame to 00-00-00-00-00-00 is
+consumed and counted in ``CTRL_DISCARD``. A frame's destination is compared
+with the address that the two registers hold in the cycle after its first beat
+is accepted, and a write is in force from the cycle in which its
+``s_axil_bvalid`` rises. Between the two writes of a new address
 the registers hold a mix of the old and the new, so software changes the
 address while the partner is quiet or accepts that frames in that window may
 be consumed.
