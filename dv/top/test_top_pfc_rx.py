@@ -6,8 +6,8 @@ from cocotb.triggers import ClockCycles
 
 from kpenv import packets, regs, watchdog
 from kpmac import wire_record
-from kprx import (DEFAULT_RATE, HIGH, MAX_TIME, PRIOS, SETTLE, PfcRxEnv, accept_cycle, control_frame, mac_string,
-                  pause_bounds, pause_frame, pfc_frame, quantum, stuck_window)
+from kprx import (ACTED, CONSUMED, DEFAULT_RATE, HIGH, MAX_TIME, PFC_DST, PRIOS, SETTLE, PfcRxEnv, accept_cycle,
+                  control_frame, mac_string, pause_bounds, pause_frame, pfc_frame, quantum, stuck_window)
 
 OWN_MAC = 0x02A1B2C3D400
 OTHER_MAC = "02:a1:b2:c3:d4:ff"
@@ -283,6 +283,56 @@ async def destination_addresses(dut):
                     env.error(f"port {port} priority {prio}: {wrong}")
 
     await run(env, body, 40000)
+
+
+@cocotb.test()
+async def own_address_zero(dut):
+    """MAC_HI and MAC_LO at zero match no frame, so a PFC frame to 00-00-00-00-00-00 is consumed before an address
+    is written, after it and after zero is written back; a frame to the written address is acted on."""
+    env = PfcRxEnv(dut, seed=821)
+    zero = mac_string(0)
+
+    def expect_class(record, kind, label):
+        seen = getattr(record.outcome.control, "kind", None)
+        if seen != kind:
+            env.error(f"{label}: the model takes class {seen}, {kind} expected")
+
+    async def frames(port, cases, label):
+        """Frames of one priority each, then the rises of those priorities against the classes."""
+        records = []
+        for dst, prio, kind in cases:
+            records.append((prio, kind, env.queue(port, pfc_frame({prio: 60}, dst=dst))))
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+        for prio, kind, record in records:
+            expect_class(record, kind, f"port {port} {label}, priority {prio}")
+            rises = [cycle for cycle in env.nic.rises[port][prio] if cycle > accept_cycle(record)]
+            if bool(rises) != (kind == ACTED):
+                wrong = "a pause from a frame to a consumed address" if rises else "no pause"
+                env.error(f"port {port} {label}, priority {prio}: {wrong}")
+        await env.check_counters()
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+
+        # reset address
+        for port in range(env.num_ports):
+            await frames(port, ((zero, 2, CONSUMED), (zero, 4, CONSUMED), (PFC_DST, 6, ACTED)), "before a write")
+            if any(env.nic.rises[port][prio] for prio in (2, 4)):
+                env.error(f"port {port}: tx_pause rose for a frame to the zero address")
+
+        # a written address, then zero written back
+        for port in range(env.num_ports):
+            own = OWN_MAC + port
+            await env.rx.set_mac(port, own)
+            await frames(port, ((zero, 1, CONSUMED), (mac_string(own), 3, ACTED)), "after a write")
+            for other in range(port + 1, env.num_ports):
+                await frames(other, ((zero, 5, CONSUMED),), f"while port {port} has an address")
+            await env.rx.set_mac(port, 0)
+            await frames(port, ((zero, 7, CONSUMED), (mac_string(own), 0, CONSUMED)), "after zero written back")
+            await env.rx.set_mac(port, own)
+
+    await run(env, body, 60000)
 
 
 @cocotb.test()
