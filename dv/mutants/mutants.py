@@ -23,6 +23,9 @@ HEADER = """\
 # the RTL itself, and names the test that must fail on it.
 # Rows are drawn by dv/mutants/mutants.py draw (seed {seed}); the test column is
 # chosen by hand and the result column is kept by hand after a run of make mutants.
+# Rows m41 to m46 are not drawn. They were chosen by hand, each for a fault that
+# had been planted by hand in a copy or for a compare that no drawn row changed,
+# and later draws number their rows after them.
 # A result is killed, equivalent (with the equivalence check that shows it) or
 # waived: with the reason. A row leaves the table only when it does not build or
 # its line is gone from the RTL. Later draws only add rows.
