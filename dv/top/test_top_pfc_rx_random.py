@@ -174,12 +174,14 @@ class RandomRx:
         return mac_string(self.mac[port])
 
     def wrong_dst(self, port):
-        """A destination that is neither the PFC address nor the port's address, old or about to be written."""
+        """A destination that is neither the PFC address nor the port's address, old or about to be written.
+
+        The zero address is always among the choices, because it never matches the port's address."""
         rng = self.rng
-        avoid = {self.mac[port], PFC_DST_VALUE}
+        avoid = {self.mac[port], PFC_DST_VALUE} - {0}
         if self.mac_new[port] is not None:
             avoid.add(self.mac_new[port])
-        choices = [int.from_bytes(bytes.fromhex(text.replace(":", "")), "big") for text in WRONG_FIXED]
+        choices = [0] + [int.from_bytes(bytes.fromhex(text.replace(":", "")), "big") for text in WRONG_FIXED]
         choices += self.mac_old[port][-4:]
         choices += [self.mac[other] for other in range(self.num_ports) if other != port]
         choices.append(self.mac[port] ^ (1 << rng.randrange(48)))
@@ -188,7 +190,7 @@ class RandomRx:
         return mac_string(rng.choice(choices))
 
     def pfc_dst(self, port):
-        if self.mac_hold[port] or self.rng.random() < 0.6:
+        if self.mac_hold[port] or not self.mac[port] or self.rng.random() < 0.6:
             return PFC_DST, False
         return self.own_dst(port), True
 
