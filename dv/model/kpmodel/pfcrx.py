@@ -211,6 +211,71 @@ def stuck_window(rise, limit, tick_div):
     return rise + limit * tick_div, rise + (limit + 2) * tick_div + SETTLE
 
 
+class LimitSchedule:
+    """PFC_RX_LIMIT of one port as writes [issued, bvalid, value], bvalid None until it is known.
+
+    A value may be in force from its write's issue cycle, and is in force from its bvalid cycle until the bvalid of
+    the next write."""
+
+    def __init__(self, cycle=0, value=0):
+        self.writes = [[cycle, cycle, value]]
+
+    def write(self, issued, value):
+        entry = [issued, None, value & 0xFFFF]
+        self.writes.append(entry)
+        return entry
+
+    @staticmethod
+    def settle(entry, bvalid, value=None):
+        entry[1] = bvalid
+        if value is not None:
+            entry[2] = value & 0xFFFF
+
+    def spans(self):
+        """(first, last, value) of the cycles in which each value may be in force, last None while open."""
+        for index, (issued, _bvalid, value) in enumerate(self.writes):
+            following = self.writes[index + 1] if index + 1 < len(self.writes) else None
+            last = None if following is None or following[1] is None else following[1] - 1
+            yield issued, last, value
+
+    def steady(self):
+        """(first, last, value) of the cycles in which each value alone is in force, last None while open."""
+        for index, (_issued, bvalid, value) in enumerate(self.writes):
+            if bvalid is None:
+                continue
+            following = self.writes[index + 1] if index + 1 < len(self.writes) else None
+            last = None if following is None else following[0] - 1
+            if last is None or last >= bvalid:
+                yield bvalid, last, value
+
+
+def stuck_bounds(rise, fall, limits, tick_div):
+    """The first cycle in which PFC_RX_STUCK may be set for a pause, and the cycle by which it must be set.
+
+    The pause's bit of tx_pause rose in cycle rise and fell in cycle fall (None while it holds), and limits is the
+    port's LimitSchedule. The bit may be set where a limit above zero that may be in force, within the 8 cycles
+    before, has been reached by the ticks since the rise. It must be set by the latest cycle of the window of a
+    limit above zero that stays in force, counted from the rise, or by the next tick after the limit's bvalid plus
+    the 8 cycles, whichever is later. Either cycle is None when the pause ends first."""
+    tick = max(tick_div, 1)
+    end = None if fall is None else fall + SETTLE
+    first = None
+    for start, last, value in limits.spans():
+        if not value:
+            continue
+        cycle = max(start, rise + value * tick)
+        if (last is None or cycle <= last + SETTLE) and (end is None or cycle <= end):
+            first = cycle if first is None else min(first, cycle)
+    must = None
+    for start, last, value in limits.steady():
+        if not value:
+            continue
+        cycle = max(rise + (value + 2) * tick + SETTLE, max(start, rise) + tick + SETTLE)
+        if (last is None or cycle <= last) and (fall is None or cycle < fall):
+            must = cycle if must is None else min(must, cycle)
+    return first, must
+
+
 @dataclass
 class Load:
     cycle: int

@@ -8,7 +8,8 @@ from scapy.layers.l2 import Dot1Q, Ether
 
 from kpmodel import KpModel, packets, regs
 from kpmodel import pfcrx
-from kpmodel.pfcrx import EITHER, HIGH, LOW, PauseTimers, classify, pause_bounds, stuck_window
+from kpmodel.pfcrx import (EITHER, HIGH, LOW, LimitSchedule, PauseTimers, classify, pause_bounds, stuck_bounds,
+                           stuck_window)
 
 NO_MAC = bytes(6)
 OWN_MAC = bytes.fromhex("02a1b2c3d4e5")
@@ -260,6 +261,42 @@ def test_timer_boundaries():
 
 def test_stuck_window():
     assert stuck_window(1000, 4, 10) == (1040, 1068)
+
+
+def test_stuck_bounds_one_limit():
+    limits = LimitSchedule()
+    entry = limits.write(10, 4)
+    limits.settle(entry, 14)
+    assert stuck_bounds(1000, None, limits, 10) == stuck_window(1000, 4, 10)
+    # a pause that ends inside the window need not set the bit, and one that ends before it cannot
+    assert stuck_bounds(1000, 1050, limits, 10) == (1040, None)
+    assert stuck_bounds(1000, 1030, limits, 10) == (None, None)
+    # a TICK_DIV of 0 counts as 1
+    assert stuck_bounds(1000, None, limits, 0) == stuck_window(1000, 4, 1)
+    # a limit of 0 is off
+    assert stuck_bounds(1000, None, LimitSchedule(), 10) == (None, None)
+
+
+def test_stuck_bounds_limit_written_in_pause():
+    limits = LimitSchedule()
+    entry = limits.write(1400, 2)
+    # not yet settled: the bit may be set from the issue cycle, and need not be
+    assert stuck_bounds(1000, None, limits, 10) == (1400, None)
+    limits.settle(entry, 1404)
+    # a limit that the pause has passed sets the bit by the next tick and the settling cycles
+    assert stuck_bounds(1000, None, limits, 10) == (1400, 1404 + 10 + 8)
+    # a limit not passed yet keeps the window from the rise
+    assert stuck_bounds(1390, None, limits, 10) == stuck_window(1390, 2, 10)
+    # a larger limit in force before the first one is reached moves the window
+    larger = LimitSchedule()
+    larger.settle(larger.write(1000, 3), 1003)
+    larger.settle(larger.write(1020, 50), 1024)
+    assert stuck_bounds(1005, None, larger, 10) == stuck_window(1005, 50, 10)
+    # written after the first one is reached, it leaves the bit free to be set from there
+    larger = LimitSchedule()
+    larger.settle(larger.write(1000, 3), 1003)
+    larger.settle(larger.write(1060, 50), 1064)
+    assert stuck_bounds(1005, None, larger, 10) == (1035, stuck_window(1005, 50, 10)[1])
 
 
 def test_pfc_wire_layout():
