@@ -839,3 +839,61 @@ async def rate_write_at_last_beat(dut):
         await env.rx.write_rate(port, reset_rate(env))
 
     await run(env, body, 40000)
+
+
+@cocotb.test()
+async def rate_two_writes_in_pause(dut):
+    """Review row P6: a time of 1, PFC_RX_RATE written to 1 with its bvalid in cycle A + 2, and written back to the
+    reset value with its bvalid a few cycles before the last cycle that must be high."""
+    env = PfcRxEnv(dut, seed=822)
+    port = last_port(env)
+    prio = 2
+    time = 1
+    tries = 4
+
+    async def aimed_write(value, target, correction):
+        """A rate write issued so that its bvalid rises in cycle target, given the write's latency."""
+        wait = target - correction - 1 - env.edge_index()
+        if wait > 0:
+            await ClockCycles(dut.clk, wait)
+        return await env.rx.write_rate(port, value)
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        rate = reset_rate(env)
+        frame_beats = beats(env, pfc_frame({}))
+        issued = env.edge_index() + 1
+        latency = await env.rx.write_rate(port, rate) - issued
+        # the cycle of the last beat after not_before, measured in the first round
+        accept_delay = frame_beats
+        table = []
+        for before_end in (3, 1):
+            for attempt in range(tries):
+                start = env.edge_index() + 30
+                record = env.queue(port, pfc_frame({prio: time}), not_before=start)
+                dropped = await aimed_write(1, start + accept_delay + 2, latency)
+                await env.wait_mac()
+                accept = accept_cycle(record)
+                accept_delay = accept - start
+                if dropped == accept + 2:
+                    break
+                env.log.info("rate write at A + %d, aimed at A + 2; tried again", dropped - accept)
+                await env.rx.write_rate(port, rate)
+                await env.rx.wait_idle(port)
+            else:
+                env.error(f"no rate write had its bvalid in cycle A + 2 in {tries} tries")
+                return
+            high_end = env.rx.bounds(port, accept, time)[0]
+            raised = await aimed_write(rate, high_end - before_end, latency)
+            if raised != high_end - before_end:
+                env.error(f"the second rate write had its bvalid in cycle {raised}, {high_end - before_end} aimed")
+            await env.rx.wait_idle(port)
+            offsets = pauses_once(env, port, prio, record, time)
+            high_end, low_from = env.rx.bounds(port, accept, time)
+            table.append((raised - accept, high_end - accept, low_from - accept, offsets))
+            if await env.rx.check_pause_register(port):
+                env.error(f"PFC_RX_PAUSE of port {port} not 0 after the pause")
+        env.log.info("rate back to %d at A +, high required to A +, low from A +, rose and fell at A +: %s", rate,
+                     table)
+
+    await run(env, body, 400000)

@@ -245,18 +245,18 @@ top_kp4_pfc_rx_sys.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_pfc_rx_sys.MODULE := test_top_pfc_rx_sys
 
 # pause timers against their bounds for every frame class, on both builds, on Verilator only because the MAC
-# driver steps every cycle in Python; the 0xFFFF pause runs as a part of its own
+# driver steps every cycle in Python; the 0xFFFF pause and the pause held at a rate of 1 run as parts of their own
 TESTS += top_pfc_rx top_kp4_pfc_rx
 top_pfc_rx.TOP := kp_top
 top_pfc_rx.SOURCES := rtl/kp1.f
 top_pfc_rx.PARAMS := NUM_PORTS=1 MAC_W=512
 top_pfc_rx.MODULE := test_top_pfc_rx
-top_pfc_rx.PARTS := time_max
+top_pfc_rx.PARTS := time_max rate_two_writes_in_pause
 top_kp4_pfc_rx.TOP := kp_top
 top_kp4_pfc_rx.SOURCES := rtl/kp4.f
 top_kp4_pfc_rx.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_pfc_rx.MODULE := test_top_pfc_rx
-top_kp4_pfc_rx.PARTS := time_max
+top_kp4_pfc_rx.PARTS := time_max rate_two_writes_in_pause
 
 # seeded random control and data frames on every port with PFC_RX_EN and MAC address writes, on both builds,
 # on Verilator only because the MAC driver and the tx_pause monitor step every cycle in Python
