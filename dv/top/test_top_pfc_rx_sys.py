@@ -437,6 +437,44 @@ async def request_denied(env, channel, label):
     await channel.end_request(f"{label}, withdrawn")
 
 
+def offer_in_stop(env, record):
+    """Puts a frame on the port's MAC with the clock stopped, so that its tvalid is high before the next edge."""
+    stream = env.driver.ports[record.port]
+    record.beat_cycles = []
+    stream.frame, stream.beat, stream.valid = record, 0, True
+    stream.sent.append(record)
+    env.driver._drive()
+
+
+async def wake(env, channel, port, prio, limit):
+    """The controller starts the clock and raises qreqn between two edges; returns the edges from the first edge with
+    qreqn high to tx_pause of (port, prio) high, or None when it stays low for limit edges."""
+    dut = env.dut
+    await Timer(30, "ns")
+    env.clock.start()
+    await ClockCycles(dut.clk, 3)
+    await Timer(channel.rng.randint(300, 2700), "ps")
+    dut.qreqn.value = 1
+    await RisingEdge(dut.clk)
+    first_edge = env.edge_index()
+    paused_after = accepted_after = None
+    for edge in range(0, limit):
+        if edge:
+            await RisingEdge(dut.clk)
+        await Timer(SETTLE_PS, "ps")
+        if accepted_after is None and int(dut.qacceptn.value):
+            accepted_after = edge
+        if paused_after is None and int(dut.tx_pause.value) >> (8 * port + prio) & 1:
+            paused_after = edge
+            break
+    env.port_up = True
+    env.log.info("qreqn high at edge %d: qacceptn rose %s and tx_pause %s edges later", first_edge, accepted_after,
+                 paused_after)
+    if accepted_after is None or accepted_after > 2:
+        env.error(f"qacceptn rose {accepted_after} edges after the first edge with qreqn high")
+    return paused_after
+
+
 @cocotb.test()
 async def qchannel_with_pause_timers(dut):
     """Stops denied while a timer runs, with and without PFC_RX_EN, then accepted; a frame during the stop wakes it."""
@@ -477,36 +515,9 @@ async def qchannel_with_pause_timers(dut):
 
         # a PFC frame offered with the clock stopped raises qactive from its tvalid
         record = wire_record(pfc_frame([time_for(env, 2000)] * PRIOS, enables=1 << 6), port)
-        stream = env.driver.ports[port]
-        record.beat_cycles = []
-        stream.frame, stream.beat, stream.valid = record, 0, True
-        stream.sent.append(record)
-        env.driver._drive()
+        offer_in_stop(env, record)
         await check_qactive(env, "mac_rx_tvalid of a PFC frame")
-
-        # the controller starts the clock, then raises qreqn between two edges
-        await Timer(30, "ns")
-        env.clock.start()
-        await ClockCycles(dut.clk, 3)
-        await Timer(channel.rng.randint(300, 2700), "ps")
-        dut.qreqn.value = 1
-        await RisingEdge(dut.clk)
-        first_edge = env.edge_index()
-        paused_after = accepted_after = None
-        for edge in range(0, 40):
-            if edge:
-                await RisingEdge(dut.clk)
-            await Timer(SETTLE_PS, "ps")
-            if accepted_after is None and int(dut.qacceptn.value):
-                accepted_after = edge
-            if paused_after is None and int(dut.tx_pause.value) >> (8 * port + 6) & 1:
-                paused_after = edge
-                break
-        env.port_up = True
-        env.log.info("qreqn high at edge %d: qacceptn rose %s and tx_pause %s edges later (bound %d)", first_edge,
-                     accepted_after, paused_after, WAKE_BOUND)
-        if accepted_after is None or accepted_after > 2:
-            env.error(f"qacceptn rose {accepted_after} edges after the first edge with qreqn high")
+        paused_after = await wake(env, channel, port, 6, 40)
         if paused_after is None or paused_after > WAKE_BOUND:
             env.error(f"tx_pause of the frame offered in the stop rose {paused_after} edges after the first edge with "
                       f"qreqn high, bound {WAKE_BOUND}")
@@ -605,3 +616,57 @@ async def enable_write_meets_frame(dut):
         await env.end()
 
     await watchdog(body(), 600000)
+
+
+# design review row P8
+@cocotb.test()
+async def qchannel_frame_behind_data(dut):
+    """A PFC frame queued behind a data frame at the MAC through a stop, the beats back to back after the wake: the
+    pause within its bounds from its own last beat, and on tx_pause within the stated wake bound plus the data
+    frame's beats."""
+    env = SysEnv(dut, seed=937)
+    channel = Channel(env)
+    port = 0 if env.num_ports == 1 else 1
+    prio = 5
+
+    async def body():
+        await env.bring_up()
+        await enable_all(env)
+        table = []
+        for index, length in enumerate((64, 300, 1500)):
+            await env.rx.wait_idle()
+            await env.drain()
+            if not await quiet_stop(env, channel, f"data of {length} bytes ahead"):
+                break
+            wire = packets.with_fcs(packets.roce_sized(QPNS[port % len(QPNS)], length, psn=400 + index))
+            data = wire_record(wire, port)
+            # no wire time is left to wait, as with a MAC that held both frames through the stop
+            env.driver.ports[port].wire_free = None
+            offer_in_stop(env, data)
+            record = env.queue(port, pfc_frame({prio: time_for(env, 1500, port)}, enables=1 << prio))
+            await check_qactive(env, "mac_rx_tvalid of a data frame")
+
+            # The stated bound is for a PFC frame that the MAC offers first. Every beat of the frame ahead of it,
+            # taken a cycle each, moves its last beat one cycle later.
+            bound = WAKE_BOUND + env.driver.beats(data)
+            paused_after = await wake(env, channel, port, prio, bound + 40)
+            accept = await env.accepted(record)
+            if getattr(record, "accept_cycle", None) is None:
+                env.error(f"{length} bytes ahead: the PFC frame did not load the timer model")
+            if data.end_cycle is None or data.end_cycle >= record.start_cycle:
+                env.error(f"{length} bytes ahead: the data frame did not end before the PFC frame started")
+            elif record.start_cycle != data.end_cycle + 1:
+                env.error(f"{length} bytes ahead: the PFC frame started {record.start_cycle - data.end_cycle} cycles "
+                          f"after the data frame ended, not back to back")
+            if not data.outcome.forwarded:
+                env.error(f"{length} bytes ahead: the model drops the data frame ({data.outcome.reason})")
+            table.append((length, env.driver.beats(data), paused_after, bound, accept - data.start_cycle))
+            if paused_after is None or paused_after > bound:
+                env.error(f"{length} bytes ahead: tx_pause rose {paused_after} edges after the first edge with qreqn "
+                          f"high, bound {bound}")
+        env.log.info("data bytes, its beats, edges from qreqn to tx_pause, bound, PFC last beat from data first beat: "
+                     "%s", table)
+        await env.end()
+
+    await watchdog(body(), 400000)
+
