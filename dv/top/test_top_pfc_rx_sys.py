@@ -670,3 +670,122 @@ async def qchannel_frame_behind_data(dut):
 
     await watchdog(body(), 400000)
 
+
+class QactiveFalls:
+    """Cycles from which qactive reads low after having been high, sampled just after every edge."""
+
+    def __init__(self, env):
+        self.env = env
+        self.falls = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        previous = 1
+        while True:
+            await RisingEdge(dut.clk)
+            await Timer(SETTLE_PS, "ps")
+            value = int(dut.qactive.value)
+            if previous and not value:
+                self.falls.append(self.env.edge_index() + 1)
+            previous = value
+
+    def last_after(self, cycle):
+        later = [fall for fall in self.falls if fall > cycle]
+        return later[-1] if later else None
+
+
+async def request_at(env, channel, edge, label):
+    """A stop request whose qreqn falls between edges edge - 2 and edge - 1, so that the block answers at edge or
+    edge + 1, then withdrawn. Returns the answer's edge and whether the stop was accepted."""
+    wait = edge - 3 - env.edge_index()
+    if wait > 0:
+        await ClockCycles(env.dut.clk, wait)
+    env.port_up = False
+    accept, deny = await channel.drive(0, label)
+    answer = env.edge_index()
+    if (accept, deny) not in ((0, 0), (1, 1)):
+        env.error(f"{label}: qacceptn {accept} and qdeny {deny} answer a stop request")
+    await channel.end_request(f"{label}, withdrawn")
+    return answer, accept == 0
+
+
+def judge(env, label, answer, accepted, must_deny, may_deny, table):
+    """A stop answered at edge answer: denied where must_deny holds it, accepted outside may_deny (both ranges of
+    edges), and either in between."""
+    table.append((label, "accept" if accepted else "deny"))
+    if answer in must_deny and accepted:
+        env.error(f"{label}: stop accepted at edge {answer}, a deny is required at edges {must_deny.start} to "
+                  f"{must_deny.stop - 1}")
+    if answer not in may_deny and not accepted:
+        env.error(f"{label}: stop denied at edge {answer}, which is outside the edges {may_deny.start} to "
+                  f"{may_deny.stop - 1} that allow a deny")
+
+
+# design review row P10
+@cocotb.test()
+async def qchannel_stop_denials(dut):
+    """Stop requests swept over the cycles around the end of the last pause timer and around a pause event with
+    every time 0: denied while the timer runs or the frame is on the MAC, accepted a few cycles after either, and
+    either answer in the cycles that the specification leaves open."""
+    env = SysEnv(dut, seed=938)
+    channel = Channel(env)
+    falls = QactiveFalls(env)
+    port = env.num_ports - 1
+    prio = 4
+    # one cycle either side for where the answer edge samples the state
+    slack = 1
+
+    async def body():
+        await env.bring_up()
+        await enable_all(env)
+        await env.drain()
+        time = time_for(env, 40, port)
+        frame_beats = env.driver.beats(wire_record(pfc_frame({}), port))
+
+        # the last timer stopping, aimed from the fall of qactive in the first round
+        table = []
+        fall_delay = None
+        # two passes, because the answer edge and the quantum's phase each move a round by a cycle
+        for offset in [None] + list(range(-5, 7)) * 2:
+            record = env.queue(port, pfc_frame({prio: time}, enables=1 << prio), not_before=env.edge_index() + 20)
+            accept = await env.accepted(record)
+            if offset is None:
+                await env.rx.wait_idle(port)
+                fall = falls.last_after(accept)
+                if fall is None:
+                    env.error("qactive did not fall after a pause timer ran out")
+                    return
+                fall_delay = fall - accept
+                continue
+            answer, accepted = await request_at(env, channel, accept + fall_delay + offset, "timer stop")
+            await env.rx.wait_idle(port)
+            fall = falls.last_after(accept)
+            judge(env, f"timer stop {answer - fall:+d}", answer, accepted, range(accept, fall - slack),
+                  range(accept, fall + 2 + slack), table)
+        env.log.info("requests answered at edges from the first cycle with qactive low (fall at A + %d): %s",
+                     fall_delay, table)
+
+        # a pause event with every time 0, aimed from its last beat
+        table = []
+        accept_delay = frame_beats
+        for offset in [None] + list(range(-2, 14)):
+            start = env.edge_index() + 30
+            record = env.queue(port, pfc_frame([0] * PRIOS, enables=0xFF), not_before=start)
+            if offset is None:
+                accept_delay = await env.accepted(record) - start
+                await ClockCycles(dut.clk, 40)
+                continue
+            answer, accepted = await request_at(env, channel, start + accept_delay + offset, "zero event")
+            accept = await env.accepted(record)
+            await ClockCycles(dut.clk, 20)
+            # the frame is on the MAC from its first beat's cycle to its last, and then on its way to the timers
+            first = record.start_cycle
+            judge(env, f"zero event {answer - accept:+d}", answer, accepted, range(first + slack, accept + 1),
+                  range(first - slack, accept + SETTLE + 1 + slack), table)
+            if any(cycle > start for rises in env.nic.rises[port] for cycle in rises):
+                env.error(f"zero event {answer - accept:+d}: tx_pause rose for a pause event with every time 0")
+        env.log.info("requests answered at edges from the last beat of a frame with every time 0: %s", table)
+        await env.end()
+
+    await watchdog(body(), 200000)
