@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 
 from kp4env import PortsEnv
 from kpenv import packets, regs, watchdog
-from kprx import ACTED, CONSUMED, PRIOS, SETTLE, PfcRx, control_frame, mac_string, pause_frame, pfc_frame
+from kprx import ACTED, CONSUMED, FCS, PRIOS, RUNT, SETTLE, PfcRx, control_frame, mac_string, pause_frame, pfc_frame
 from xwatch import OutputWatch
 
 QPNS = (0x000E01, 0x000E02, 0x010E03, 0x000E04)
@@ -28,8 +28,9 @@ MID_TIME = 200
 SHORT_TIME = 120
 OWN_TIME = 60
 UNKNOWN_OPCODE = 0x0102
+RUNT_BYTES = 60
 # data frames of the port ahead of each control frame
-CONTROL_AFTER = (1, 2, 3, 5, 9, 13)
+CONTROL_AFTER = (1, 2, 3, 4, 5, 7, 9, 13)
 
 
 def tagged(prio):
@@ -72,7 +73,7 @@ def rx_enables(roles):
 
 
 def control_frames(port, roles):
-    """The partner's control frames of one port in order, each with the class it must take.
+    """The partner's control frames of one port in order, each with the class it must take and its FCS flag.
 
     The frames that must not act carry times that would show on tx_pause if they did."""
     refreshed, released, own = roles["refreshed"], roles["released"], roles["own"]
@@ -81,12 +82,14 @@ def control_frames(port, roles):
     selected = (1 << refreshed) | (1 << released) | (1 << roles["not_enabled"])
     times = [0 if prio == refreshed else 400 for prio in range(PRIOS)]
     return [
-        ("pfc_first", ACTED, pfc_frame(first, enables=selected)),
-        ("pause", CONSUMED, pause_frame(0xFFFF)),
-        ("pfc_other_address", CONSUMED, pfc_frame(times, dst=mac_string(port_address(port + 1)))),
-        ("pfc_refresh", ACTED, pfc_frame({refreshed: LONG_TIME, released: 0})),
-        ("unknown_opcode", CONSUMED, control_frame(UNKNOWN_OPCODE, struct.pack(">H8H", 0xFF, *times))),
-        ("pfc_own_address", ACTED, pfc_frame({own: OWN_TIME}, dst=mac_string(port_address(port)))),
+        ("pfc_first", ACTED, pfc_frame(first, enables=selected), False),
+        ("pause", CONSUMED, pause_frame(0xFFFF), False),
+        ("pfc_other_address", CONSUMED, pfc_frame(times, dst=mac_string(port_address(port + 1))), False),
+        ("pfc_runt", RUNT, pfc_frame(times, length=RUNT_BYTES), False),
+        ("pfc_refresh", ACTED, pfc_frame({refreshed: LONG_TIME, released: 0}), False),
+        ("pfc_fcs_error", FCS, pfc_frame(times, bad_fcs=True), True),
+        ("unknown_opcode", CONSUMED, control_frame(UNKNOWN_OPCODE, struct.pack(">H8H", 0xFF, *times)), False),
+        ("pfc_own_address", ACTED, pfc_frame({own: OWN_TIME}, dst=mac_string(port_address(port))), False),
     ]
 
 
@@ -101,10 +104,17 @@ def with_controls(data_frames, controls):
 
 
 def expected_rx_counts(controls):
-    """PFC_RX_FRAMES, CTRL_DISCARD and PFC_RX_XOFF per priority of the frames of one port, by their fields."""
-    counts = {"PFC_RX_FRAMES": 0, "CTRL_DISCARD": 0}
+    """PFC_RX_FRAMES, CTRL_DISCARD, DROP_RUNT, DROP_FCS and PFC_RX_XOFF per priority of the frames of one port, by
+    their fields; the port's data frames have neither a runt nor an FCS error."""
+    counts = {"PFC_RX_FRAMES": 0, "CTRL_DISCARD": 0, "DROP_RUNT": 0, "DROP_FCS": 0}
     counts.update({f"PFC_RX_XOFF{prio}": 0 for prio in range(PRIOS)})
-    for _, kind, wire in controls:
+    for _, kind, wire, fcs_error in controls:
+        if len(wire) < 64:
+            counts["DROP_RUNT"] += 1
+            continue
+        if fcs_error:
+            counts["DROP_FCS"] += 1
+            continue
         if kind != ACTED:
             counts["CTRL_DISCARD"] += 1
             continue
@@ -161,7 +171,8 @@ async def x_start_idle(dut):
 @cocotb.test()
 async def mixed_traffic(dut):
     """RoCEv2 and non-IP frames of mixed lengths on every port, an ICRC failure, XOFF of a lossless priority, CE
-    marks and the partner's control frames, with tx_pause checked in every cycle."""
+    marks and the partner's control frames, a runt and one with an FCS error among them, with tx_pause checked in
+    every cycle."""
     env = PortsEnv(dut, seed=612)
     env.rx = PfcRx(env)
     env.nic = env.rx.nic
@@ -200,9 +211,10 @@ async def mixed_traffic(dut):
         for port in range(ports):
             controls.append(control_frames(port, roles[port]))
             for item in with_controls(port_frames(rng, port, QPNS[port]), controls[port]):
-                if len(item) == 3:
-                    name, control, wire = item
-                    records.append((name, port, env.queue_wire(wire, port, label=f"{name} port {port}"), control))
+                if len(item) == 4:
+                    name, control, wire, fcs_error = item
+                    record = env.queue_wire(wire, port, fcs_error=fcs_error, label=f"{name} port {port}")
+                    records.append((name, port, record, control))
                 else:
                     kind, frame = item
                     records.append((kind, port, env.queue_frame(frame, port, label=f"{kind} port {port}"), None))
