@@ -6,8 +6,8 @@ from cocotb.triggers import ClockCycles
 
 from kpenv import packets, regs, watchdog
 from kpmac import wire_record
-from kprx import (DEFAULT_RATE, HIGH, MAX_TIME, PRIOS, SETTLE, PfcRxEnv, accept_cycle, control_frame, mac_string,
-                  pause_bounds, pause_frame, pfc_frame, quantum, stuck_window)
+from kprx import (ACTED, CONSUMED, DEFAULT_RATE, HIGH, MAX_TIME, PFC_DST, PRIOS, SETTLE, PfcRxEnv, accept_cycle,
+                  control_frame, mac_string, pause_bounds, pause_frame, pfc_frame, quantum, stuck_window)
 
 OWN_MAC = 0x02A1B2C3D400
 OTHER_MAC = "02:a1:b2:c3:d4:ff"
@@ -283,6 +283,56 @@ async def destination_addresses(dut):
                     env.error(f"port {port} priority {prio}: {wrong}")
 
     await run(env, body, 40000)
+
+
+@cocotb.test()
+async def own_address_zero(dut):
+    """MAC_HI and MAC_LO at zero match no frame, so a PFC frame to 00-00-00-00-00-00 is consumed before an address
+    is written, after it and after zero is written back; a frame to the written address is acted on."""
+    env = PfcRxEnv(dut, seed=821)
+    zero = mac_string(0)
+
+    def expect_class(record, kind, label):
+        seen = getattr(record.outcome.control, "kind", None)
+        if seen != kind:
+            env.error(f"{label}: the model takes class {seen}, {kind} expected")
+
+    async def frames(port, cases, label):
+        """Frames of one priority each, then the rises of those priorities against the classes."""
+        records = []
+        for dst, prio, kind in cases:
+            records.append((prio, kind, env.queue(port, pfc_frame({prio: 60}, dst=dst))))
+        await env.wait_mac()
+        await env.rx.wait_idle(port)
+        for prio, kind, record in records:
+            expect_class(record, kind, f"port {port} {label}, priority {prio}")
+            rises = [cycle for cycle in env.nic.rises[port][prio] if cycle > accept_cycle(record)]
+            if bool(rises) != (kind == ACTED):
+                wrong = "a pause from a frame to a consumed address" if rises else "no pause"
+                env.error(f"port {port} {label}, priority {prio}: {wrong}")
+        await env.check_counters()
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+
+        # reset address
+        for port in range(env.num_ports):
+            await frames(port, ((zero, 2, CONSUMED), (zero, 4, CONSUMED), (PFC_DST, 6, ACTED)), "before a write")
+            if any(env.nic.rises[port][prio] for prio in (2, 4)):
+                env.error(f"port {port}: tx_pause rose for a frame to the zero address")
+
+        # a written address, then zero written back
+        for port in range(env.num_ports):
+            own = OWN_MAC + port
+            await env.rx.set_mac(port, own)
+            await frames(port, ((zero, 1, CONSUMED), (mac_string(own), 3, ACTED)), "after a write")
+            for other in range(port + 1, env.num_ports):
+                await frames(other, ((zero, 5, CONSUMED),), f"while port {port} has an address")
+            await env.rx.set_mac(port, 0)
+            await frames(port, ((zero, 7, CONSUMED), (mac_string(own), 0, CONSUMED)), "after zero written back")
+            await env.rx.set_mac(port, own)
+
+    await run(env, body, 60000)
 
 
 @cocotb.test()
@@ -789,3 +839,61 @@ async def rate_write_at_last_beat(dut):
         await env.rx.write_rate(port, reset_rate(env))
 
     await run(env, body, 40000)
+
+
+@cocotb.test()
+async def rate_two_writes_in_pause(dut):
+    """Review row P6: a time of 1, PFC_RX_RATE written to 1 with its bvalid in cycle A + 2, and written back to the
+    reset value with its bvalid a few cycles before the last cycle that must be high."""
+    env = PfcRxEnv(dut, seed=822)
+    port = last_port(env)
+    prio = 2
+    time = 1
+    tries = 4
+
+    async def aimed_write(value, target, correction):
+        """A rate write issued so that its bvalid rises in cycle target, given the write's latency."""
+        wait = target - correction - 1 - env.edge_index()
+        if wait > 0:
+            await ClockCycles(dut.clk, wait)
+        return await env.rx.write_rate(port, value)
+
+    async def body():
+        await env.bring_up(enables=0xFF)
+        rate = reset_rate(env)
+        frame_beats = beats(env, pfc_frame({}))
+        issued = env.edge_index() + 1
+        latency = await env.rx.write_rate(port, rate) - issued
+        # the cycle of the last beat after not_before, measured in the first round
+        accept_delay = frame_beats
+        table = []
+        for before_end in (3, 1):
+            for attempt in range(tries):
+                start = env.edge_index() + 30
+                record = env.queue(port, pfc_frame({prio: time}), not_before=start)
+                dropped = await aimed_write(1, start + accept_delay + 2, latency)
+                await env.wait_mac()
+                accept = accept_cycle(record)
+                accept_delay = accept - start
+                if dropped == accept + 2:
+                    break
+                env.log.info("rate write at A + %d, aimed at A + 2; tried again", dropped - accept)
+                await env.rx.write_rate(port, rate)
+                await env.rx.wait_idle(port)
+            else:
+                env.error(f"no rate write had its bvalid in cycle A + 2 in {tries} tries")
+                return
+            high_end = env.rx.bounds(port, accept, time)[0]
+            raised = await aimed_write(rate, high_end - before_end, latency)
+            if raised != high_end - before_end:
+                env.error(f"the second rate write had its bvalid in cycle {raised}, {high_end - before_end} aimed")
+            await env.rx.wait_idle(port)
+            offsets = pauses_once(env, port, prio, record, time)
+            high_end, low_from = env.rx.bounds(port, accept, time)
+            table.append((raised - accept, high_end - accept, low_from - accept, offsets))
+            if await env.rx.check_pause_register(port):
+                env.error(f"PFC_RX_PAUSE of port {port} not 0 after the pause")
+        env.log.info("rate back to %d at A +, high required to A +, low from A +, rose and fell at A +: %s", rate,
+                     table)
+
+    await run(env, body, 400000)

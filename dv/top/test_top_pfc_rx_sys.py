@@ -437,6 +437,44 @@ async def request_denied(env, channel, label):
     await channel.end_request(f"{label}, withdrawn")
 
 
+def offer_in_stop(env, record):
+    """Puts a frame on the port's MAC with the clock stopped, so that its tvalid is high before the next edge."""
+    stream = env.driver.ports[record.port]
+    record.beat_cycles = []
+    stream.frame, stream.beat, stream.valid = record, 0, True
+    stream.sent.append(record)
+    env.driver._drive()
+
+
+async def wake(env, channel, port, prio, limit):
+    """The controller starts the clock and raises qreqn between two edges; returns the edges from the first edge with
+    qreqn high to tx_pause of (port, prio) high, or None when it stays low for limit edges."""
+    dut = env.dut
+    await Timer(30, "ns")
+    env.clock.start()
+    await ClockCycles(dut.clk, 3)
+    await Timer(channel.rng.randint(300, 2700), "ps")
+    dut.qreqn.value = 1
+    await RisingEdge(dut.clk)
+    first_edge = env.edge_index()
+    paused_after = accepted_after = None
+    for edge in range(0, limit):
+        if edge:
+            await RisingEdge(dut.clk)
+        await Timer(SETTLE_PS, "ps")
+        if accepted_after is None and int(dut.qacceptn.value):
+            accepted_after = edge
+        if paused_after is None and int(dut.tx_pause.value) >> (8 * port + prio) & 1:
+            paused_after = edge
+            break
+    env.port_up = True
+    env.log.info("qreqn high at edge %d: qacceptn rose %s and tx_pause %s edges later", first_edge, accepted_after,
+                 paused_after)
+    if accepted_after is None or accepted_after > 2:
+        env.error(f"qacceptn rose {accepted_after} edges after the first edge with qreqn high")
+    return paused_after
+
+
 @cocotb.test()
 async def qchannel_with_pause_timers(dut):
     """Stops denied while a timer runs, with and without PFC_RX_EN, then accepted; a frame during the stop wakes it."""
@@ -477,36 +515,9 @@ async def qchannel_with_pause_timers(dut):
 
         # a PFC frame offered with the clock stopped raises qactive from its tvalid
         record = wire_record(pfc_frame([time_for(env, 2000)] * PRIOS, enables=1 << 6), port)
-        stream = env.driver.ports[port]
-        record.beat_cycles = []
-        stream.frame, stream.beat, stream.valid = record, 0, True
-        stream.sent.append(record)
-        env.driver._drive()
+        offer_in_stop(env, record)
         await check_qactive(env, "mac_rx_tvalid of a PFC frame")
-
-        # the controller starts the clock, then raises qreqn between two edges
-        await Timer(30, "ns")
-        env.clock.start()
-        await ClockCycles(dut.clk, 3)
-        await Timer(channel.rng.randint(300, 2700), "ps")
-        dut.qreqn.value = 1
-        await RisingEdge(dut.clk)
-        first_edge = env.edge_index()
-        paused_after = accepted_after = None
-        for edge in range(0, 40):
-            if edge:
-                await RisingEdge(dut.clk)
-            await Timer(SETTLE_PS, "ps")
-            if accepted_after is None and int(dut.qacceptn.value):
-                accepted_after = edge
-            if paused_after is None and int(dut.tx_pause.value) >> (8 * port + 6) & 1:
-                paused_after = edge
-                break
-        env.port_up = True
-        env.log.info("qreqn high at edge %d: qacceptn rose %s and tx_pause %s edges later (bound %d)", first_edge,
-                     accepted_after, paused_after, WAKE_BOUND)
-        if accepted_after is None or accepted_after > 2:
-            env.error(f"qacceptn rose {accepted_after} edges after the first edge with qreqn high")
+        paused_after = await wake(env, channel, port, 6, 40)
         if paused_after is None or paused_after > WAKE_BOUND:
             env.error(f"tx_pause of the frame offered in the stop rose {paused_after} edges after the first edge with "
                       f"qreqn high, bound {WAKE_BOUND}")
@@ -605,3 +616,176 @@ async def enable_write_meets_frame(dut):
         await env.end()
 
     await watchdog(body(), 600000)
+
+
+# design review row P8
+@cocotb.test()
+async def qchannel_frame_behind_data(dut):
+    """A PFC frame queued behind a data frame at the MAC through a stop, the beats back to back after the wake: the
+    pause within its bounds from its own last beat, and on tx_pause within the stated wake bound plus the data
+    frame's beats."""
+    env = SysEnv(dut, seed=937)
+    channel = Channel(env)
+    port = 0 if env.num_ports == 1 else 1
+    prio = 5
+
+    async def body():
+        await env.bring_up()
+        await enable_all(env)
+        table = []
+        for index, length in enumerate((64, 300, 1500)):
+            await env.rx.wait_idle()
+            await env.drain()
+            if not await quiet_stop(env, channel, f"data of {length} bytes ahead"):
+                break
+            wire = packets.with_fcs(packets.roce_sized(QPNS[port % len(QPNS)], length, psn=400 + index))
+            data = wire_record(wire, port)
+            # no wire time is left to wait, as with a MAC that held both frames through the stop
+            env.driver.ports[port].wire_free = None
+            offer_in_stop(env, data)
+            record = env.queue(port, pfc_frame({prio: time_for(env, 1500, port)}, enables=1 << prio))
+            await check_qactive(env, "mac_rx_tvalid of a data frame")
+
+            # The stated bound is for a PFC frame that the MAC offers first. Every beat of the frame ahead of it,
+            # taken a cycle each, moves its last beat one cycle later.
+            bound = WAKE_BOUND + env.driver.beats(data)
+            paused_after = await wake(env, channel, port, prio, bound + 40)
+            accept = await env.accepted(record)
+            if getattr(record, "accept_cycle", None) is None:
+                env.error(f"{length} bytes ahead: the PFC frame did not load the timer model")
+            if data.end_cycle is None or data.end_cycle >= record.start_cycle:
+                env.error(f"{length} bytes ahead: the data frame did not end before the PFC frame started")
+            elif record.start_cycle != data.end_cycle + 1:
+                env.error(f"{length} bytes ahead: the PFC frame started {record.start_cycle - data.end_cycle} cycles "
+                          f"after the data frame ended, not back to back")
+            if not data.outcome.forwarded:
+                env.error(f"{length} bytes ahead: the model drops the data frame ({data.outcome.reason})")
+            table.append((length, env.driver.beats(data), paused_after, bound, accept - data.start_cycle))
+            if paused_after is None or paused_after > bound:
+                env.error(f"{length} bytes ahead: tx_pause rose {paused_after} edges after the first edge with qreqn "
+                          f"high, bound {bound}")
+        env.log.info("data bytes, its beats, edges from qreqn to tx_pause, bound, PFC last beat from data first beat: "
+                     "%s", table)
+        await env.end()
+
+    await watchdog(body(), 400000)
+
+
+class QactiveFalls:
+    """Cycles from which qactive reads low after having been high, sampled just after every edge."""
+
+    def __init__(self, env):
+        self.env = env
+        self.falls = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        previous = 1
+        while True:
+            await RisingEdge(dut.clk)
+            await Timer(SETTLE_PS, "ps")
+            value = int(dut.qactive.value)
+            if previous and not value:
+                self.falls.append(self.env.edge_index() + 1)
+            previous = value
+
+    def last_after(self, cycle):
+        later = [fall for fall in self.falls if fall > cycle]
+        return later[-1] if later else None
+
+
+async def request_at(env, channel, edge, label):
+    """A stop request whose qreqn falls between edges edge - 2 and edge - 1, so that the block answers at edge or
+    edge + 1, then withdrawn. Returns the answer's edge and whether the stop was accepted."""
+    wait = edge - 3 - env.edge_index()
+    if wait > 0:
+        await ClockCycles(env.dut.clk, wait)
+    env.port_up = False
+    accept, deny = await channel.drive(0, label)
+    answer = env.edge_index()
+    if (accept, deny) not in ((0, 0), (1, 1)):
+        env.error(f"{label}: qacceptn {accept} and qdeny {deny} answer a stop request")
+    await channel.end_request(f"{label}, withdrawn")
+    return answer, accept == 0
+
+
+def judge(env, label, answer, accepted, must_deny, may_deny, table):
+    """A stop answered at edge answer: denied where must_deny holds it, accepted outside may_deny (both ranges of
+    edges), and either in between."""
+    table.append((label, "accept" if accepted else "deny"))
+    if answer in must_deny and accepted:
+        env.error(f"{label}: stop accepted at edge {answer}, a deny is required at edges {must_deny.start} to "
+                  f"{must_deny.stop - 1}")
+    if answer not in may_deny and not accepted:
+        env.error(f"{label}: stop denied at edge {answer}, which is outside the edges {may_deny.start} to "
+                  f"{may_deny.stop - 1} that allow a deny")
+
+
+# design review row P10
+@cocotb.test()
+async def qchannel_stop_denials(dut):
+    """Stop requests swept over the cycles around the end of the last pause timer and around a pause event with
+    every time 0: denied while the timer runs or the frame is on the MAC, accepted a few cycles after either, and
+    either answer in the cycles that the specification leaves open."""
+    env = SysEnv(dut, seed=938)
+    channel = Channel(env)
+    falls = QactiveFalls(env)
+    port = env.num_ports - 1
+    prio = 4
+    # one cycle either side for where the answer edge samples the state
+    slack = 1
+
+    async def body():
+        await env.bring_up()
+        await enable_all(env)
+        await env.drain()
+        time = time_for(env, 40, port)
+        frame_beats = env.driver.beats(wire_record(pfc_frame({}), port))
+
+        # the last timer stopping, aimed from the fall of qactive in the first round
+        table = []
+        fall_delay = None
+        # two passes, because the answer edge and the quantum's phase each move a round by a cycle
+        for offset in [None] + list(range(-5, 7)) * 2:
+            record = env.queue(port, pfc_frame({prio: time}, enables=1 << prio), not_before=env.edge_index() + 20)
+            accept = await env.accepted(record)
+            if offset is None:
+                await env.rx.wait_idle(port)
+                fall = falls.last_after(accept)
+                if fall is None:
+                    env.error("qactive did not fall after a pause timer ran out")
+                    return
+                fall_delay = fall - accept
+                continue
+            answer, accepted = await request_at(env, channel, accept + fall_delay + offset, "timer stop")
+            await env.rx.wait_idle(port)
+            fall = falls.last_after(accept)
+            judge(env, f"timer stop {answer - fall:+d}", answer, accepted, range(accept, fall - slack),
+                  range(accept, fall + 2 + slack), table)
+        env.log.info("requests answered at edges from the first cycle with qactive low (fall at A + %d): %s",
+                     fall_delay, table)
+
+        # a pause event with every time 0, aimed from its last beat
+        table = []
+        accept_delay = frame_beats
+        for offset in [None] + list(range(-2, 14)):
+            start = env.edge_index() + 30
+            record = env.queue(port, pfc_frame([0] * PRIOS, enables=0xFF), not_before=start)
+            if offset is None:
+                accept_delay = await env.accepted(record) - start
+                await ClockCycles(dut.clk, 40)
+                continue
+            answer, accepted = await request_at(env, channel, start + accept_delay + offset, "zero event")
+            accept = await env.accepted(record)
+            await ClockCycles(dut.clk, 20)
+            # the frame is on the MAC from its first beat's cycle to its last, and then on its way to the timers
+            first = record.start_cycle
+            judge(env, f"zero event {answer - accept:+d}", answer, accepted, range(first + slack, accept + 1),
+                  range(first - slack, accept + SETTLE + 1 + slack), table)
+            if any(cycle > start for rises in env.nic.rises[port] for cycle in rises):
+                env.error(f"zero event {answer - accept:+d}: tx_pause rose for a pause event with every time 0")
+        env.log.info("requests answered at edges from the last beat of a frame with every time 0: %s", table)
+        await env.end()
+
+    await watchdog(body(), 200000)

@@ -8,7 +8,8 @@ from scapy.layers.l2 import Dot1Q, Ether
 
 from kpmodel import KpModel, packets, regs
 from kpmodel import pfcrx
-from kpmodel.pfcrx import EITHER, HIGH, LOW, PauseTimers, classify, pause_bounds, stuck_window
+from kpmodel.pfcrx import (EITHER, HIGH, LOW, LimitSchedule, PauseTimers, classify, pause_bounds, stuck_bounds,
+                           stuck_window)
 
 NO_MAC = bytes(6)
 OWN_MAC = bytes.fromhex("02a1b2c3d4e5")
@@ -53,6 +54,26 @@ def test_classify_destination():
     other = pfc_wire(TIMES, 0x01, dst="02:a1:b2:c3:d4:e6")
     assert classify(other, False, OWN_MAC).kind == pfcrx.CONSUMED
     assert pfcrx.mac_bytes(0x02A1, 0xB2C3D4E5) == OWN_MAC
+
+
+def test_classify_zero_address():
+    zero = pfc_wire(TIMES, 0x01, dst="00:00:00:00:00:00")
+    assert classify(zero, False, NO_MAC).kind == pfcrx.CONSUMED
+    assert classify(zero, False, OWN_MAC).kind == pfcrx.CONSUMED
+    assert classify(pfc_wire(TIMES, 0x01), False, NO_MAC).kind == pfcrx.ACTED
+
+
+def test_model_zero_address_until_written():
+    model = model_with_port(False)
+    zero = pfc_wire(TIMES, 0xA5, dst="00:00:00:00:00:00")
+    assert model.receive(0, zero).control.kind == pfcrx.CONSUMED
+    model.write(regs.port_reg(0, regs.P_MAC_LO), 0xB2C3D4E5)
+    model.write(regs.port_reg(0, regs.P_MAC_HI), 0x02A1)
+    assert model.receive(0, zero).control.kind == pfcrx.CONSUMED
+    own = pfc_wire(TIMES, 0xA5, dst="02:a1:b2:c3:d4:e5")
+    assert model.receive(0, own).control.kind == pfcrx.ACTED
+    stats = model.port_stats[0]
+    assert stats["CTRL_DISCARD"] == 2 and stats["PFC_RX_FRAMES"] == 1
 
 
 def test_reserved_enable_bits_ignored():
@@ -240,6 +261,42 @@ def test_timer_boundaries():
 
 def test_stuck_window():
     assert stuck_window(1000, 4, 10) == (1040, 1068)
+
+
+def test_stuck_bounds_one_limit():
+    limits = LimitSchedule()
+    entry = limits.write(10, 4)
+    limits.settle(entry, 14)
+    assert stuck_bounds(1000, None, limits, 10) == stuck_window(1000, 4, 10)
+    # a pause that ends inside the window need not set the bit, and one that ends before it cannot
+    assert stuck_bounds(1000, 1050, limits, 10) == (1040, None)
+    assert stuck_bounds(1000, 1030, limits, 10) == (None, None)
+    # a TICK_DIV of 0 counts as 1
+    assert stuck_bounds(1000, None, limits, 0) == stuck_window(1000, 4, 1)
+    # a limit of 0 is off
+    assert stuck_bounds(1000, None, LimitSchedule(), 10) == (None, None)
+
+
+def test_stuck_bounds_limit_written_in_pause():
+    limits = LimitSchedule()
+    entry = limits.write(1400, 2)
+    # not yet settled: the bit may be set from the issue cycle, and need not be
+    assert stuck_bounds(1000, None, limits, 10) == (1400, None)
+    limits.settle(entry, 1404)
+    # a limit that the pause has passed sets the bit by the next tick and the settling cycles
+    assert stuck_bounds(1000, None, limits, 10) == (1400, 1404 + 10 + 8)
+    # a limit not passed yet keeps the window from the rise
+    assert stuck_bounds(1390, None, limits, 10) == stuck_window(1390, 2, 10)
+    # a larger limit in force before the first one is reached moves the window
+    larger = LimitSchedule()
+    larger.settle(larger.write(1000, 3), 1003)
+    larger.settle(larger.write(1020, 50), 1024)
+    assert stuck_bounds(1005, None, larger, 10) == stuck_window(1005, 50, 10)
+    # written after the first one is reached, it leaves the bit free to be set from there
+    larger = LimitSchedule()
+    larger.settle(larger.write(1000, 3), 1003)
+    larger.settle(larger.write(1060, 50), 1064)
+    assert stuck_bounds(1005, None, larger, 10) == (1035, stuck_window(1005, 50, 10)[1])
 
 
 def test_pfc_wire_layout():
