@@ -117,7 +117,7 @@ module kp_buf (
   wire [KP_BANK_W-1:0] bf_rq_bank_s0;
   wire bf_rq_waited_s0;
   wire bf_wr_conflict;
-  wire [KP_BANK_WORD_W-1:0] bf_wr_code_s1;
+  wire [KP_BANK_WORD_W-1:0] bf_ac_code;
   wire bf_fifo_empty;
   wire bf_ws_valid_s1;
   wire [KP_RS_W-1:0] bf_rd_side;
@@ -156,7 +156,7 @@ module kp_buf (
       .bf_wr_err(bf_wr_err),
       .bf_wr_nofree(bf_wr_nofree),
       .bf_wr_conflict(bf_wr_conflict),
-      .bf_wr_code_s1(bf_wr_code_s1),
+      .bf_ac_code(bf_ac_code),
       .bf_fifo_empty(bf_fifo_empty),
       .bf_ws_valid_s1(bf_ws_valid_s1)
   );
@@ -182,10 +182,20 @@ module kp_buf (
   );
 
   // data banks
+  // The bank choice of a cycle is registered in the bank access stage and
+  // reaches the macros in the next cycle, so their address, enable and write
+  // pins are driven from registers and the write bank choice ends at these
+  // registers and the free lists. Reads and writes move together, so the
+  // banks see them in the order of the choice: a write never meets a read of
+  // its bank, and a freed cell is written again only after its old contents
+  // were read. A bank chosen in a cycle is used in that cycle, so it is not
+  // asleep in its access cycle.
   wire [KP_BANK_W-1:0] bf_wr_bank;
   wire [KP_BANK_W-1:0] bf_rd_bank;
   wire [ KP_BANKS-1:0] bf_bank_write;
   wire [ KP_BANKS-1:0] bf_bank_read;
+  wire [ KP_BANKS-1:0] bf_ac_write;
+  wire [ KP_BANKS-1:0] bf_ac_read;
 
   assign bf_wr_bank = bf_wr_cell[KP_CIDX_BANK_LSB+:KP_BANK_W];
   assign bf_rd_bank = bf_rd_cell[KP_CIDX_BANK_LSB+:KP_BANK_W];
@@ -196,6 +206,37 @@ module kp_buf (
       assign bf_bank_write[bank] = bf_wr_write && (bf_wr_bank == bank);
       assign bf_bank_read[bank]  = bf_rd_fire && (bf_rd_bank == bank);
 
+      // bank access stage
+      reg bf_ac_write_q;
+      reg bf_ac_read_q;
+      reg [KP_ROW_W-1:0] bf_ac_row_q;
+      wire bf_ac_gclk;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bf_ac_write_q <= 1'b0;
+          bf_ac_read_q  <= 1'b0;
+        end else begin
+          bf_ac_write_q <= bf_bank_write[bank];
+          bf_ac_read_q  <= bf_bank_read[bank];
+        end
+      end
+
+      kp_clock_gate u_ac_gate (
+          .clk(clk),
+          .gate_en(bf_bank_write[bank] || bf_bank_read[bank]),
+          .test_en(scan_en),
+          .gate_clk(bf_ac_gclk)
+      );
+
+      always @(posedge bf_ac_gclk) begin
+        bf_ac_row_q <= bf_bank_write[bank] ? bf_wr_cell[KP_CIDX_ROW_LSB+:KP_ROW_W] :
+            bf_rd_cell[KP_CIDX_ROW_LSB+:KP_ROW_W];
+      end
+
+      assign bf_ac_write[bank] = bf_ac_write_q;
+      assign bf_ac_read[bank]  = bf_ac_read_q;
+
       kp_ram_sp #(
           .DEPTH(KP_ROWS),
           .WIDTH(KP_BANK_WORD_W),
@@ -204,11 +245,10 @@ module kp_buf (
           .clk(clk),
           .scan_en(scan_en),
           .rst_n(rst_n),
-          .ram_en(bf_bank_write[bank] || bf_bank_read[bank]),
-          .ram_we(bf_bank_write[bank]),
-          .ram_addr(bf_bank_write[bank] ? bf_wr_cell[KP_CIDX_ROW_LSB+:KP_ROW_W] :
-          bf_rd_cell[KP_CIDX_ROW_LSB+:KP_ROW_W]),
-          .ram_wdata(bf_wr_code_s1),
+          .ram_en(bf_ac_write_q || bf_ac_read_q),
+          .ram_we(bf_ac_write_q),
+          .ram_addr(bf_ac_row_q),
+          .ram_wdata(bf_ac_code),
           .ram_rdata(bf_bank_rdata[bank*KP_BANK_WORD_W+:KP_BANK_WORD_W]),
           .ram_sleep(bf_bank_sleep[bank]),
           .ram_awake(bf_bank_awake[bank])
@@ -248,10 +288,10 @@ module kp_buf (
       .lk_bank_live(lk_bank_live),
       .lk_bank_free_nz(lk_bank_free_nz),
       .bf_traffic(bf_traffic),
-      .bf_bank_use(bf_bank_write | bf_bank_read),
+      .bf_bank_use(bf_bank_write | bf_bank_read | bf_ac_write | bf_ac_read),
       .bf_bank_sleep(bf_bank_sleep)
   );
 
-  assign bf_busy = !bf_fifo_empty || bf_ws_valid_s1 || bf_rq_valid_s0 || bf_out_busy;
+  assign bf_busy = !bf_fifo_empty || bf_ws_valid_s1 || (|bf_ac_write) || bf_rq_valid_s0 || bf_out_busy;
 
 endmodule

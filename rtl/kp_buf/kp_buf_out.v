@@ -40,6 +40,37 @@ module kp_buf_out (
   output wire bf_out_busy;
 
   // bank access cycle
+  // a read fired in the bank choice cycle reaches its bank in the next cycle
+  // through the access registers of kp_buf
+  reg bf_valid_s0;
+  reg [KP_BANK_W-1:0] bf_bank_s0;
+  reg [KP_RS_W-1:0] bf_side_s0;
+  wire bf_gclk_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_valid_s0 <= 1'b0;
+      bf_bank_s0  <= {KP_BANK_W{1'b0}};
+    end else begin
+      bf_valid_s0 <= bf_rd_fire;
+      if (bf_rd_fire) begin
+        bf_bank_s0 <= bf_rd_bank;
+      end
+    end
+  end
+
+  kp_clock_gate u_gate_s0 (
+      .clk(clk),
+      .gate_en(bf_rd_fire),
+      .test_en(scan_en),
+      .gate_clk(bf_gclk_s0)
+  );
+
+  always @(posedge bf_gclk_s0) begin
+    bf_side_s0 <= bf_rd_side;
+  end
+
+  // bank word cycle
   reg bf_valid_s1;
   reg [KP_BANK_W-1:0] bf_bank_s1;
   reg [KP_RS_W-1:0] bf_side_s1;
@@ -50,22 +81,22 @@ module kp_buf_out (
       bf_valid_s1 <= 1'b0;
       bf_bank_s1  <= {KP_BANK_W{1'b0}};
     end else begin
-      bf_valid_s1 <= bf_rd_fire;
-      if (bf_rd_fire) begin
-        bf_bank_s1 <= bf_rd_bank;
+      bf_valid_s1 <= bf_valid_s0;
+      if (bf_valid_s0) begin
+        bf_bank_s1 <= bf_bank_s0;
       end
     end
   end
 
   kp_clock_gate u_gate_s1 (
       .clk(clk),
-      .gate_en(bf_rd_fire),
+      .gate_en(bf_valid_s0),
       .test_en(scan_en),
       .gate_clk(bf_gclk_s1)
   );
 
   always @(posedge bf_gclk_s1) begin
-    bf_side_s1 <= bf_rd_side;
+    bf_side_s1 <= bf_side_s0;
   end
 
   // bank select and lane syndromes
@@ -172,6 +203,6 @@ module kp_buf_out (
   assign bf_out_ecc_err = bf_uncorr_s3;
   assign bf_ev_ecc_corr = bf_corr_s3;
   assign bf_ev_ecc_uncorr = bf_uncorr_s3;
-  assign bf_out_busy = bf_valid_s1 || bf_valid_s2 || bf_valid_s3;
+  assign bf_out_busy = bf_valid_s0 || bf_valid_s1 || bf_valid_s2 || bf_valid_s3;
 
 endmodule

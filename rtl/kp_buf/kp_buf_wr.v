@@ -27,7 +27,7 @@ module kp_buf_wr (
     bf_wr_err,
     bf_wr_nofree,
     bf_wr_conflict,
-    bf_wr_code_s1,
+    bf_ac_code,
     bf_fifo_empty,
     bf_ws_valid_s1
 );
@@ -83,7 +83,7 @@ module kp_buf_wr (
   output wire [KP_CERR_W-1:0] bf_wr_err;
   output wire bf_wr_nofree;
   output wire bf_wr_conflict;
-  output wire [KP_BANK_WORD_W-1:0] bf_wr_code_s1;
+  output wire [KP_BANK_WORD_W-1:0] bf_ac_code;
   output wire bf_fifo_empty;
   output wire bf_ws_valid_s1;
 
@@ -175,7 +175,6 @@ module kp_buf_wr (
   assign bf_wr_last = bf_ws_side_q[F_LAST-KP_CELL_W];
   assign bf_wr_bytes = bf_ws_side_q[F_BYTES_LSB-KP_CELL_W+:KP_CELL_BYTES_W];
   assign bf_wr_err = bf_ws_side_q[F_ERR_LSB-KP_CELL_W+:KP_CERR_W];
-  assign bf_wr_code_s1 = bf_ws_code_q;
   assign bf_ws_valid_s1 = bf_ws_valid_q;
 
   // port reject
@@ -242,5 +241,25 @@ module kp_buf_wr (
   assign bf_wr_nofree = bf_ws_nofree;
   assign bf_wr_cell = {bf_wr_bank, lk_fl_head[bf_wr_bank*KP_ROW_W+:KP_ROW_W]};
   assign bf_wr_conflict = bf_ws_write && bf_take_read;
+
+  // bank access stage
+  // the code word of a cell written in this cycle reaches the banks in the
+  // next cycle, with the row and enables that kp_buf registers. The stage
+  // loads in every cycle with a cell, which writes or waits with its code.
+  reg [KP_BANK_WORD_W-1:0] bf_ac_code_q;
+  wire bf_ac_gclk;
+
+  kp_clock_gate u_ac_gate (
+      .clk(clk),
+      .gate_en(bf_ws_valid_q),
+      .test_en(scan_en),
+      .gate_clk(bf_ac_gclk)
+  );
+
+  always @(posedge bf_ac_gclk) begin
+    bf_ac_code_q <= bf_ws_code_q;
+  end
+
+  assign bf_ac_code = bf_ac_code_q;
 
 endmodule
