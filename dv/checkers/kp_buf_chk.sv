@@ -8,6 +8,8 @@ module kp_buf_chk (
     input logic       bf_out_valid,
     input logic [7:0] bf_bank_write,
     input logic [7:0] bf_bank_read,
+    input logic [7:0] bf_ac_write,
+    input logic [7:0] bf_ac_read,
     input logic [7:0] bf_bank_sleep,
     input logic [7:0] bf_bank_awake,
     input logic       bf_busy,
@@ -18,7 +20,7 @@ module kp_buf_chk (
     input logic       bf_traffic
 );
 
-  localparam int READ_LATENCY = 3;
+  localparam int READ_LATENCY = 4;
   localparam int WAKE_CYCLES = 4;
 
   // one access per bank and cycle, never asleep or waking
@@ -33,6 +35,19 @@ module kp_buf_chk (
 
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) $onehot0(bf_bank_write));
+
+  // bank access stage: every choice reaches its bank in the next cycle, and
+  // a bank is awake in its access cycle
+  a_access_next :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      bf_ac_write == $past(bf_bank_write) && bf_ac_read == $past(bf_bank_read));
+
+  a_access_awake :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      ((bf_ac_write | bf_ac_read) & ~bf_bank_awake) == 8'd0);
+
+  a_access_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) (bf_ac_write != 8'd0) |-> bf_busy);
 
   // sleep rules
   a_bank0_awake :
@@ -122,6 +137,8 @@ bind kp_buf kp_buf_chk u_chk (
     .bf_out_valid    (bf_out_valid),
     .bf_bank_write   (bf_bank_write),
     .bf_bank_read    (bf_bank_read),
+    .bf_ac_write     (bf_ac_write),
+    .bf_ac_read      (bf_ac_read),
     .bf_bank_sleep   (bf_bank_sleep),
     .bf_bank_awake   (bf_bank_awake),
     .bf_busy         (bf_busy),

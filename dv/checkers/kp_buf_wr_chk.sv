@@ -10,6 +10,7 @@ module kp_buf_wr_chk #(
     input logic                 bf_ws_load,
     input logic [          4:0] bf_fifo_count,
     input logic [        575:0] bf_ws_code_q,
+    input logic [        575:0] bf_ac_code,
     input logic [         13:0] bf_ws_side_q,
     input logic [NUM_PORTS-1:0] lk_port_rej,
     input logic [          7:0] lk_fl_avail,
@@ -56,6 +57,12 @@ module kp_buf_wr_chk #(
 
   a_stage_from_fifo :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) bf_fifo_empty && bf_ws_load |=> !bf_ws_valid_q);
+
+  // the code word of a written cell reaches the banks in the next cycle
+  a_access_code :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) bf_wr_write |=> bf_ac_code == $past(
+      bf_ws_code_q
+  ));
 
   // outcomes
   a_write_one_outcome :
@@ -107,6 +114,7 @@ bind kp_buf_wr kp_buf_wr_chk #(
     .bf_ws_load     (bf_ws_load),
     .bf_fifo_count  (bf_fifo_count),
     .bf_ws_code_q   (bf_ws_code_q),
+    .bf_ac_code     (bf_ac_code),
     .bf_ws_side_q   (bf_ws_side_q),
     .lk_port_rej    (lk_port_rej),
     .lk_fl_avail    (lk_fl_avail),

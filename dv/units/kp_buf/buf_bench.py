@@ -40,7 +40,7 @@ LANE_W = CELL_W // LANES
 CODE_W = P["KP_BANK_WORD_W"] // LANES
 RS_W = P["KP_RS_W"]
 RL_W = P["KP_RL_W"]
-READ_LATENCY = 3
+READ_LATENCY = 4
 FIFO_DEPTH = 16
 FIFO_PRESSURE = 8
 WAKE_CYCLES = 4
@@ -151,6 +151,7 @@ class BufBench:
         self.pending = None
         self.pending_waited = False
         self.inflight = deque()
+        self.landing = deque()
         self.delivered = []
         self.writes = []
         self.drops = []
@@ -311,6 +312,13 @@ class BufBench:
         fifo_count = int(dut.u_wr.bf_fifo_count.value)
         self.fifo_peak = max(self.fifo_peak, fifo_count)
 
+        # a write reaches its bank in the cycle after the choice, through the
+        # access stage, so its row holds the code word from the cycle after that
+        while self.landing and self.landing[0][0] < self.cycle - 1:
+            _, index, code = self.landing.popleft()
+            if int(self.ram_row(index).value) != code:
+                self.fail(f"bank row of cell {index:#x} does not hold its code word after the access cycle")
+
         # the read performed this cycle
         if fire:
             if self.pending is None:
@@ -385,6 +393,7 @@ class BufBench:
                 self.writes.append((self.cycle, index, cell.seq))
                 if int(dut.u_wr.bf_ws_code_q.value) != encode_cell(cell.data):
                     self.fail("stored code word differs from the reference encoding")
+                self.landing.append((self.cycle, index, encode_cell(cell.data)))
             else:
                 free_nz = any(link.free[bank] for bank in range(BANKS))
                 if rejected:
