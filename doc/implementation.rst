@@ -148,8 +148,10 @@ Timing structure
 ================
 
 The paths that missed the clock with wire loads by fan-out, or came within
-150 ps of it on either figure, were taken apart in the RTL as follows. None of
-these changes alters what is seen at the ports.
+150 ps of it on either figure, were taken apart in the RTL as follows, and
+so was the bank address path that the KP4 layout left short (Layout, Bank
+access stage). None of these changes alters what is seen at the ports but the
+bank access stage, which delivers packets to the host one cycle later.
 
 =====================  ==================================================================
 Unit                   Structure
@@ -222,6 +224,15 @@ Read check             The SECDED syndrome of each lane is formed from the selec
                        ``kp_secded_correct``, which ``kp_secded_dec`` also joins,
                        and the encoder forms its check bits with the same
                        syndrome module over clear check bits.
+Bank access stage      The write bank choice, the read fire and the row of each bank are
+(``kp_buf``,           registered, and the macros take them in the next cycle, with the
+``kp_buf_wr``,         written code word held for that cycle, so their address, enable
+``kp_buf_out``)        and write pins are driven from registers and the choice ends at
+                       the stage and the free lists. Reads and writes both take the
+                       stage, so the banks see them in the order of the choice. Read
+                       data leaves four cycles after the read fires, one more than
+                       before, so packets reach the host one cycle later (Layout,
+                       Bank access stage).
 Held and rollback      The held count is a carry-select sum: the late write, rollback
 counts (``kp_link``,   free, result pick and decrement meet only the low 8 bits, whose
 ``kp_link_roll``)      sum moves the high bits by at most one either way, and the high
@@ -917,7 +928,77 @@ It inserted no buffer. The trial took about 9 minutes with four threads. The
 committed hook does the same, and the second KP4 layout under Results, run
 whole from the netlist, reproduced the trial's figures to the hundredth of a
 picosecond. A register stage in front of the bank macros' address pins was
-not tried, because it changes the write timing of the buffer.
+not tried then, because it changes the write timing of the buffer. It was
+added later (Bank access stage).
+
+Bank access stage
+-----------------
+
+The path that the setup repair on the routed wires closed by 1.91 ps ran from
+the awake flag of one bank's RAM wrapper through the write bank choice and the
+row multiplexer to the address pins of another bank's macros. No synthesis
+figure named it (1,448.67 ps with fan-out wires): the wires that carry each
+bank's row to the pins of its 15 macros are not in synthesis, and after global
+routing they took about 2 ns of the path. ``kp_buf`` now registers the choice
+in a bank access stage (Timing structure), so the choice ends at registers and
+the free lists, and each bank's pins are driven from a register. The stage
+adds about 790 register bits (88 row bits, the 576-bit code word, the 109-bit
+read sideband and 20 flags) behind 10 clock gates in each build.
+
+Both trials ran outside the repository with the flow, ``syn/config.mk`` and
+its hooks as committed, from the netlist of ``make synth-kp4``, up to global
+routing (the flow's ``grt`` target) with ``NUM_CORES`` at 4: before on the RTL
+of commit d5247f5, after on the RTL with the stage. The trial before gave the
+first layout's figures again: 7,905 and 26,893 hold buffers and the repair
+after global routing ending 234.09 ps short on the same endpoint. A fresh
+session then loaded each ``5_1_grt.odb`` and timed the paths on its
+global-route parasitics, which reads 19 to 25 ps below the flow's own report.
+In synthesis the path starts at the sleep state, one gate before the awake
+flag.
+
+==============================================  ===========  ===========  ==========================
+Figure, slow corner                             Before (ps)  After (ps)   Measured by
+==============================================  ===========  ===========  ==========================
+KP4 layout estimate of synthesis, worst path    39           98           ``make synth-kp4``
+of the build, the only path it gives
+KP4 fan-out wires: awake flag to the address    1,448.67     1,479.96     ``make synth-kp4``
+pins; after, to the access stage
+KP4 fan-out wires: access stage to the address  --           2,742.47     ``make synth-kp4``
+pins
+KP4 fan-out wires, worst path of the build      166.68       38.58        ``make synth-kp4``
+KP1 layout estimate, worst path of the build    186          174          ``make synth-kp1``
+KP1 fan-out wires: awake flag to the address    1,285.78     1,344.09     ``make synth-kp1``
+pins; after, to the access stage
+KP1 fan-out wires: access stage to the address  --           2,742.47     ``make synth-kp1``
+pins
+KP1 fan-out wires, worst path of the build      158.14       221.73       ``make synth-kp1``
+KP4 global routing, repair of the flow: first   -468.38,     -718.57,     global routing trial
+row and last row                                -234.09      393.49
+KP4 global routing, the flow's report: worst    -277.41      397.00       global routing trial
+path of the build
+KP4 global routing, fresh session: awake flag   -296.75      1,161.58     global routing trial
+to the address pins; after, to the access
+stage
+KP4 global routing, fresh session: access       --           400.51       global routing trial
+stage to the address pins
+KP4 global routing, fresh session: awake flag   848.96       717.81       global routing trial
+to the link write buffers
+==============================================  ===========  ===========  ==========================
+
+Before, the worst path of the build after global routing was this one. After,
+no endpoint missed once the repair had run, and the worst path (397.00 ps)
+runs from a bank's awake flag through the choice into ``kp_link`` and on to a
+PFC request register. The first row of the repair after the stage, -718.57 ps,
+is the address pins of one bank from their registers before the repair
+buffered their nets. The clock tree stage inserted 4,067 hold buffers and the
+repair after global routing 19,461, against 7,905 and 26,893 before. The
+trials took 24 min 49 s before, beside the buffer tests on the other cores,
+and 9 min 53 s after. Neither went on to detailed routing, so the final slack
+of a whole layout of the stage is not measured. Of the synthesis figures, the
+worst KP4 path with fan-out wires moved from the held count's late strobes
+(166.68 ps) to the same path at 38.58 ps, and the choice into the link write
+buffers from 237.86 ps to 73.65 ps, within the spread between runs given
+under Results.
 
 Coverage
 ========
