@@ -24,7 +24,8 @@ module kp_csr_regs_chk #(
     input logic [          NQ-1:0] stuck_status,
     input logic [          NQ-1:0] cs_pfc_rx_en,
     input logic [NUM_PORTS*17-1:0] cs_pfc_rx_rate,
-    input logic [NUM_PORTS*16-1:0] cs_pfc_rx_limit
+    input logic [NUM_PORTS*16-1:0] cs_pfc_rx_limit,
+    input logic [   NUM_PORTS-1:0] cs_telem_en
 );
 
   // the qp request is a valid held until ready, with its fields stable
@@ -97,6 +98,8 @@ module kp_csr_regs_chk #(
       cs_pfc_rx_rate
   ) && $stable(
       cs_pfc_rx_limit
+  ) && $stable(
+      cs_telem_en
   ));
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -154,5 +157,6 @@ bind kp_csr_regs kp_csr_regs_chk #(
     .stuck_status(stuck_status),
     .cs_pfc_rx_en(cs_pfc_rx_en),
     .cs_pfc_rx_rate(cs_pfc_rx_rate),
-    .cs_pfc_rx_limit(cs_pfc_rx_limit)
+    .cs_pfc_rx_limit(cs_pfc_rx_limit),
+    .cs_telem_en(cs_telem_en)
 );

@@ -27,7 +27,7 @@ module kp_csr_decode (
   localparam NQ = NUM_PORTS * KP_PRIOS;
   localparam [3:0] GLOBAL_UNUSED = KP_REG_QP_ECN_SLOPE[5:2] + 4'd1;
   localparam [4:0] GLOBAL_LAST = KP_REG_CHARGED[6:2];
-  localparam [4:0] PORT_LAST = KP_REG_P_PFC_RX_STUCK[6:2];
+  localparam [4:0] PORT_LAST = KP_REG_P_TELEM[6:2];
   localparam [2:0] QUEUE_UNUSED = 3'd7;
   localparam [3:0] GSTAT_USED = KP_GS_DROP_OVERRUN + 1;
   localparam [2:0] PORT_COUNT = NUM_PORTS[2:0];

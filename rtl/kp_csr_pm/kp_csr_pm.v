@@ -102,6 +102,7 @@ module kp_csr_pm (
     cs_pfc_rx_en,
     cs_pfc_rx_rate,
     cs_pfc_rx_limit,
+    cs_telem_en,
     cs_tick,
     cs_now_us,
     cs_rx_hold,
@@ -232,6 +233,7 @@ module kp_csr_pm (
   output wire [NQ-1:0] cs_pfc_rx_en;
   output wire [NUM_PORTS*KP_PFC_RX_RATE_W-1:0] cs_pfc_rx_rate;
   output wire [NUM_PORTS*KP_PFC_RX_LIMIT_W-1:0] cs_pfc_rx_limit;
+  output wire [NUM_PORTS-1:0] cs_telem_en;
   output wire cs_tick;
   output wire [KP_TIME_W-1:0] cs_now_us;
   output wire cs_rx_hold;
@@ -443,7 +445,8 @@ module kp_csr_pm (
       .pr_stuck(pr_stuck),
       .cs_pfc_rx_en(cs_pfc_rx_en),
       .cs_pfc_rx_rate(cs_pfc_rx_rate),
-      .cs_pfc_rx_limit(cs_pfc_rx_limit)
+      .cs_pfc_rx_limit(cs_pfc_rx_limit),
+      .cs_telem_en(cs_telem_en)
   );
 
   // statistics

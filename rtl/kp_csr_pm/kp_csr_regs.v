@@ -70,7 +70,8 @@ module kp_csr_regs (
     pr_stuck,
     cs_pfc_rx_en,
     cs_pfc_rx_rate,
-    cs_pfc_rx_limit
+    cs_pfc_rx_limit,
+    cs_telem_en
 );
 
   parameter NUM_PORTS = 1;
@@ -136,6 +137,7 @@ module kp_csr_regs (
   localparam [4:0] P_PFC_RX_LIMIT = KP_REG_P_PFC_RX_LIMIT[6:2];
   localparam [4:0] P_PFC_RX_PAUSE = KP_REG_P_PFC_RX_PAUSE[6:2];
   localparam [4:0] P_PFC_RX_STUCK = KP_REG_P_PFC_RX_STUCK[6:2];
+  localparam [4:0] P_TELEM = KP_REG_P_TELEM[6:2];
   localparam [2:0] Q_FLOOR = KP_REG_PP_FLOOR[4:2];
   localparam [2:0] Q_ALPHA = KP_REG_PP_ALPHA[4:2];
   localparam [2:0] Q_XOFF = KP_REG_PP_XOFF[4:2];
@@ -216,6 +218,7 @@ module kp_csr_regs (
   output wire [NUM_PORTS*KP_PRIOS-1:0] cs_pfc_rx_en;
   output wire [NUM_PORTS*KP_PFC_RX_RATE_W-1:0] cs_pfc_rx_rate;
   output wire [NUM_PORTS*KP_PFC_RX_LIMIT_W-1:0] cs_pfc_rx_limit;
+  output wire [NUM_PORTS-1:0] cs_telem_en;
 
   // byte lanes of a write
   wire [DATA_W-1:0] wr_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
@@ -466,6 +469,7 @@ module kp_csr_regs (
       reg [KP_PRIOS-1:0] pfc_rx_en_q;
       reg [KP_PFC_RX_RATE_W-1:0] pfc_rx_rate_q;
       reg [KP_PFC_RX_LIMIT_W-1:0] pfc_rx_limit_q;
+      reg telem_en_q;
 
       // a rate of zero would stop the pause timers, so it is stored as one
       wire [KP_PFC_RX_RATE_W-1:0] pfc_rx_rate_raw = (pfc_rx_rate_q & wr_keep[KP_PFC_RX_RATE_W-1:0]) |
@@ -491,6 +495,7 @@ module kp_csr_regs (
           pfc_rx_en_q <= {KP_PRIOS{1'b0}};
           pfc_rx_rate_q <= PFC_RX_RATE_RST;
           pfc_rx_limit_q <= {KP_PFC_RX_LIMIT_W{1'b0}};
+          telem_en_q <= 1'b0;
           for (d = 0; d < DSCP_REGS; d = d + 1) begin
             for (i = 0; i < KP_PRIOS; i = i + 1) begin
               dscp_map_q[d*PCP_MAP_W+i*KP_PRIO_W+:KP_PRIO_W] <= d[KP_PRIO_W-1:0];
@@ -517,6 +522,7 @@ module kp_csr_regs (
             P_PFC_RX_LIMIT:
             pfc_rx_limit_q <= (pfc_rx_limit_q & wr_keep[KP_PFC_RX_LIMIT_W-1:0]) |
                 wr_set[KP_PFC_RX_LIMIT_W-1:0];
+            P_TELEM: telem_en_q <= (telem_en_q & wr_keep[0]) | wr_set[0];
             default: begin
               for (d = 0; d < DSCP_REGS; d = d + 1) begin
                 if (wr_word == P_DSCP_MAP + d[4:0]) begin
@@ -579,6 +585,7 @@ module kp_csr_regs (
           P_PFC_RX_LIMIT: rdata[KP_PFC_RX_LIMIT_W-1:0] = pfc_rx_limit_q;
           P_PFC_RX_PAUSE: rdata[KP_PRIOS-1:0] = pr_pause[p*KP_PRIOS+:KP_PRIOS];
           P_PFC_RX_STUCK: rdata[KP_PRIOS-1:0] = stuck_status[p*KP_PRIOS+:KP_PRIOS];
+          P_TELEM: rdata[0] = telem_en_q;
           default: rdata[PCP_MAP_W-1:0] = dscp_map_q[rd_word[2:0]*PCP_MAP_W+:PCP_MAP_W];
         endcase
       end
@@ -600,6 +607,7 @@ module kp_csr_regs (
       assign cs_pfc_rx_en[p*KP_PRIOS+:KP_PRIOS] = pfc_rx_en_q;
       assign cs_pfc_rx_rate[p*KP_PFC_RX_RATE_W+:KP_PFC_RX_RATE_W] = pfc_rx_rate_q;
       assign cs_pfc_rx_limit[p*KP_PFC_RX_LIMIT_W+:KP_PFC_RX_LIMIT_W] = pfc_rx_limit_q;
+      assign cs_telem_en[p] = telem_en_q;
     end
   endgenerate
 
