@@ -289,6 +289,49 @@ module kp_admission (
       .ec_busy(ec_busy)
   );
 
+  // enqueue depth
+  // The depth is the one the queue judgement reads in stage 2, before the
+  // packet's own charge. It saturates by an OR of the high bits rather than a
+  // compare, because the cap keeps every queue below the 14-bit limit and no
+  // traffic would take the compare's arm.
+  wire [KP_CNT_W-1:0] ad_enq_occ_s2 = ad_qdepth_fwd_s2 ? ad_qdepth_byp_s2 : ad_qdepth_pre_s2;
+  wire ad_enq_over_s2 = |ad_enq_occ_s2[KP_CNT_W-1:KP_DEPTH_W];
+  wire [KP_DEPTH_W-1:0] ad_enq_depth_s2 = ad_enq_occ_s2[KP_DEPTH_W-1:0] | {KP_DEPTH_W{ad_enq_over_s2}};
+  reg [KP_DEPTH_W-1:0] ad_enq_depth_s3;
+  reg [KP_DEPTH_W-1:0] ad_enq_depth_s4;
+  wire ad_clk_s3;
+  wire ad_clk_s4;
+
+  kp_clock_gate u_gate_s3 (
+      .clk(clk),
+      .gate_en(qc_he_valid_s2),
+      .test_en(scan_en),
+      .gate_clk(ad_clk_s3)
+  );
+
+  kp_clock_gate u_gate_s4 (
+      .clk(clk),
+      .gate_en(qc_he_valid_s3),
+      .test_en(scan_en),
+      .gate_clk(ad_clk_s4)
+  );
+
+  always @(posedge ad_clk_s3) begin
+    ad_enq_depth_s3 <= ad_enq_depth_s2;
+  end
+
+  always @(posedge ad_clk_s4) begin
+    ad_enq_depth_s4 <= ad_enq_depth_s3;
+  end
+
+  // the depth joins the record beside the ECN unit's register, whose field is zero
+  reg [KP_DEC_W-1:0] ad_rec_s4;
+
+  always @(*) begin
+    ad_rec_s4 = ec_dec_data;
+    ad_rec_s4[KP_DEC_ENQD_LSB+:KP_DEPTH_W] = ad_enq_depth_s4;
+  end
+
   // decisions leave in arrival order; an overrun drop has no decision from
   // the pipeline, so a drop is sent in its place and the decisions behind it
   // wait in a short queue
@@ -342,7 +385,7 @@ module kp_admission (
       .rst_n(rst_n),
       .wr_valid(dq_push),
       .wr_ready(dq_ready),
-      .wr_data(ec_dec_data),
+      .wr_data(ad_rec_s4),
       .rd_valid(dq_valid),
       .rd_ready(dq_pop),
       .rd_data(dq_data),
@@ -353,7 +396,7 @@ module kp_admission (
 
   always @(*) begin
     ad_dec_valid = mk_pop;
-    ad_dec_data  = ec_dec_data;
+    ad_dec_data  = ad_rec_s4;
     if (mk_drop) begin
       ad_dec_data = {KP_DEC_W{1'b0}};
       ad_dec_data[KP_DEC_PORT_LSB+:KP_PORT_W] = mk_data[KP_PORT_W-1:0];

@@ -458,3 +458,105 @@ async def commit_pool_early(dut):
     if not caught:
         raise CheckError('a decision that read the new pool with the old set went unnoticed')
     dut._log.info(f'pool moved with stage 1: caught at offsets {caught}')
+
+
+DEPTH_MAX = (1 << 14) - 1
+
+
+def depths(bench, count):
+    return [d['enqd'] for d in bench.dut_decisions[-count:]]
+
+
+@cocotb.test()
+async def enqueue_depth_run(dut):
+    """Back-to-back events of one queue take the charges ahead of them, forwarded."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    port, prio = ports - 1, 3
+    q, other = qid(port, prio), qid(port, 5)
+    floor = [0] * nq
+    floor[q] = floor[other] = 4000
+    bench = await case.bench(SEED + 50, floor=floor, shared_pool=0)
+    # each depth is the sum of the charges of the queue admitted before it
+    await bench.clear_of_slots()
+    run = [1, 5, 20, 3, 255, 2, 7]
+    for cells in run:
+        bench.send_header(bench.header(port=port, prio=prio, cells=cells, ecn=ECT0))
+    await bench.drain()
+    want = [sum(run[:i]) for i in range(len(run))]
+    if depths(bench, len(run)) != want:
+        raise CheckError(f'run of one queue: depths {depths(bench, len(run))}, expected {want}')
+    # another queue's charges between them are not counted
+    start = sum(run)
+    await bench.clear_of_slots()
+    mixed = [(prio, 4), (5, 9), (prio, 6), (5, 1), (5, 2), (prio, 1)]
+    for p, cells in mixed:
+        bench.send_header(bench.header(port=port, prio=p, cells=cells))
+    await bench.drain()
+    want = [start, 0, start + 4, 9, 10, start + 10]
+    if depths(bench, len(mixed)) != want:
+        raise CheckError(f'two queues interleaved: depths {depths(bench, len(mixed))}, expected {want}')
+    # a drop carries the depth it was judged on, and leaves the next one alone
+    bench.dropmode[q] = 1
+    expect(await verdict(bench, port=port, prio=prio, cells=3), False, DR_DROPMODE, 'drop mode')
+    bench.dropmode[q] = 0
+    expect(await verdict(bench, port=port, prio=prio, cells=2), True, None, 'after the drop')
+    if depths(bench, 2) != [start + 11, start + 11]:
+        raise CheckError(f'around a drop: depths {depths(bench, 2)}, expected {[start + 11] * 2}')
+
+
+@cocotb.test()
+async def enqueue_depth_releases(dut):
+    """Releases of the queue in the cycles around back-to-back events, against the model."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    port, prio = ports - 1, 6
+    q = qid(port, prio)
+    floor = [0] * nq
+    floor[q] = 3000
+    bench = await case.bench(SEED + 51, floor=floor, shared_pool=500, alpha=[7] * nq)
+    # one release a cycle from the queue while runs of four events arrive; the
+    # bench checks every decision word, the depth included, against the model
+    rng = random.Random(SEED + 52)
+    bench.release_plan = random_releases(0.6, counted=0.4)
+    for _ in range(40):
+        await bench.clear_of_slots()
+        for _ in range(4):
+            bench.send_header(bench.header(port=port, prio=prio, cells=rng.choice([1, 2, 9, 40])))
+        await bench.run(rng.randrange(1, 6))
+    bench.release_plan = None
+    await bench.drain()
+    seen = {d['enqd'] for d in bench.dut_decisions}
+    if len(seen) < 20:
+        raise CheckError(f'only {len(seen)} distinct depths were seen')
+
+
+@cocotb.test()
+async def enqueue_depth_at_cap(dut):
+    """The largest depth a queue can reach, the cap of 16,128 cells, is carried whole.
+
+    The cap bounds every queue's occupancy below 16,383, so the saturation of
+    the field is not reached here or by any traffic.
+    """
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    port, prio = 0, 1
+    floor = [0] * nq
+    floor[qid(port, prio)] = CAP
+    bench = await case.bench(SEED + 53, floor=floor, shared_pool=0)
+    total = 0
+    while total < CAP:
+        for _ in range(8):
+            cells = min(255, CAP - total)
+            if cells:
+                bench.send_header(bench.header(port=port, prio=prio, cells=cells))
+            total += cells
+        await bench.drain()
+    expect(await verdict(bench, port=port, prio=prio, cells=1), False, DR_CAP, 'queue at the cap')
+    if depths(bench, 1) != [CAP]:
+        raise CheckError(f'depth at the cap {depths(bench, 1)}, expected {[CAP]}')
+    if CAP > DEPTH_MAX:
+        raise CheckError('the cap is above the depth field')

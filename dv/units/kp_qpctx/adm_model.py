@@ -14,6 +14,7 @@ PRIOS = 8
 CELLS = 16384
 MARGIN = 256
 CNT_MAX = 0x7FFF
+DEPTH_MAX = 0x3FFF
 LFSR_SEED = 0xACE1
 LFSR_POLY = 0xB400
 
@@ -23,7 +24,7 @@ HE = dict(port=(0, 2), prio=(2, 3), roce=(5, 1), qpn=(6, 24), opcode=(30, 8), ps
 # decision fields
 DEC = dict(port=(0, 2), admit=(2, 1), qprio=(3, 3), aprio=(6, 3), cells=(9, 8), roce=(17, 1),
            qpn=(18, 24), gen=(42, 4), opcode=(46, 8), psn=(54, 24), cein=(78, 1), mark=(79, 1),
-           ipv=(80, 2), l3off=(82, 5), qpchg=(87, 1))
+           ipv=(80, 2), l3off=(82, 5), qpchg=(87, 1), enqd=(88, 14))
 # qp entry fields
 QE = dict(valid=(0, 1), tag=(1, 12), gen=(13, 4), ovr_en=(17, 1), ovr_prio=(18, 3),
           limit=(21, 14), occ=(35, 15), recent=(50, 1), last=(51, 13))
@@ -306,7 +307,7 @@ class AdmissionModel:
             cells=he['cells'], roce=roce, qpn=he['qpn'] if roce else 0,
             gen=res['gen'], opcode=he['opcode'] if roce else 0, psn=he['psn'] if roce else 0,
             cein=int(he['ecn'] == CE), mark=int(res['mark']), ipv=he['ipv'], l3off=he['l3off'],
-            qpchg=int(res['admit'] and res['known'])))
+            qpchg=int(res['admit'] and res['known']), enqd=min(res['qdepth'], DEPTH_MAX)))
 
     def events(self, op):
         he = op.data
