@@ -1,9 +1,9 @@
 import copy
 import zlib
 from contextlib import contextmanager
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
-from . import pfcrx, regs
+from . import pfcrx, regs, telem
 
 NUM_CELLS = 16384
 CAP_MARGIN = 256
@@ -89,11 +89,14 @@ class Meta:
     cells: int
     aprio: int
     ecc: bool = False
+    # whether a packet carries the trailer depends on when TELEM.EN is sampled, so it is checked on its own
+    telem: bool = field(default=False, compare=False)
 
     def pack_first(self):
         return (self.port | (self.qprio << 2) | (self.length << 5) | (int(self.roce) << 19) |
                 (self.qpn << 20) | (self.gen << 44) | (self.opcode << 48) | (self.psn << 56) |
-                (int(self.cein) << 80) | (int(self.mark) << 81) | (self.cells << 82) | (self.aprio << 90))
+                (int(self.cein) << 80) | (int(self.mark) << 81) | (self.cells << 82) | (self.aprio << 90) |
+                (int(self.telem) << telem.TUSER_BIT))
 
     @classmethod
     def unpack(cls, first, last):
@@ -101,7 +104,7 @@ class Meta:
                    roce=bool((first >> 19) & 1), qpn=(first >> 20) & 0xFFFFFF, gen=(first >> 44) & 0xF,
                    opcode=(first >> 48) & 0xFF, psn=(first >> 56) & 0xFFFFFF, cein=bool((first >> 80) & 1),
                    mark=bool((first >> 81) & 1), cells=(first >> 82) & 0xFF, aprio=(first >> 90) & 7,
-                   ecc=bool((last >> 95) & 1))
+                   ecc=bool((last >> 95) & 1), telem=bool((first >> telem.TUSER_BIT) & 1))
 
 
 @dataclass
@@ -114,6 +117,8 @@ class Outcome:
     cnp: bool = False
     cells_used: int = 0
     control: pfcrx.ControlClass = None
+    # occupancy of the accounting queue before the frame's charge, as the model has it at admission
+    enq_depth: int = 0
 
     @property
     def forwarded(self):
@@ -310,6 +315,7 @@ class KpModel:
         self.cnp_requests = []
         self.held_frames = []
         self.pfc_rx_pause = [0] * self.num_ports
+        self.telem = telem.Telemetry(self.num_ports)
 
     def _shadowed_addrs(self):
         addrs = [regs.SHARED_POOL, regs.QP_ECN_MIN, regs.QP_ECN_MAX, regs.QP_ECN_SLOPE]
@@ -523,6 +529,10 @@ class KpModel:
         self.buffered += 1
         return outcome
 
+    def telem_enabled(self, port):
+        """TELEM.EN of the port as last written."""
+        return bool(self.regs[regs.port_reg(port, regs.P_TELEM)] & regs.TELEM_EN)
+
     def port_mac(self, port):
         return pfcrx.mac_bytes(self.regs[regs.port_reg(port, regs.P_MAC_HI)],
                                self.regs[regs.port_reg(port, regs.P_MAC_LO)])
@@ -647,6 +657,7 @@ class KpModel:
             return self._queue_drop(qid, "POOL")
 
         # ecn judgement on the occupancies before the charge
+        enq_depth = queue.occupancy
         mark = False
         if hdr.ecn in (1, 2):
             draw = self.ports[port].lfsr
@@ -687,7 +698,7 @@ class KpModel:
         meta = Meta(port=port, qprio=qprio, length=0, roce=hdr.roce, qpn=hdr.qpn if hdr.roce else 0, gen=gen,
                     opcode=hdr.opcode, psn=hdr.psn, cein=hdr.ecn == ECN_CE, mark=mark and hdr.ecn != ECN_CE,
                     cells=cells, aprio=aprio)
-        return Outcome(True, OK, meta=meta, cnp=cnp)
+        return Outcome(True, OK, meta=meta, cnp=cnp, enq_depth=enq_depth)
 
     @staticmethod
     def _judge(depth, low, high, slope, draw):

@@ -52,6 +52,10 @@ P_PFC_RX_RATE = 0x044
 P_PFC_RX_LIMIT = 0x048
 P_PFC_RX_PAUSE = 0x04C
 P_PFC_RX_STUCK = 0x050
+P_TELEM = 0x054
+
+# telemetry enable
+TELEM_EN = 1
 
 # PFC_RX_RATE after reset, by NUM_PORTS
 PFC_RX_RATE_RESET = {1: 76800, 4: 19200}
@@ -204,6 +208,7 @@ def reset_values(num_ports):
         values[port_reg(port, P_PFC_RX_LIMIT)] = 0
         values[port_reg(port, P_PFC_RX_PAUSE)] = 0
         values[port_reg(port, P_PFC_RX_STUCK)] = 0
+        values[port_reg(port, P_TELEM)] = 0
         for prio in range(8):
             values[queue_reg(port, prio, Q_FLOOR)] = 0
             values[queue_reg(port, prio, Q_ALPHA)] = 0
@@ -255,6 +260,7 @@ PORT_WRITE_MASKS = {
     P_PFC_RX_EN: 0xFF,
     P_PFC_RX_RATE: 0x1FFFF,
     P_PFC_RX_LIMIT: 0xFFFF,
+    P_TELEM: TELEM_EN,
 }
 QUEUE_WRITE_MASKS = {
     Q_FLOOR: 0x7FFF,
