@@ -49,6 +49,7 @@ rtl/kp_sched/kp_sched_arb.v
 rtl/kp_sched/kp_sched_fmt.v
 rtl/kp_sched/kp_sched_obuf.v
 rtl/kp_sched/kp_sched_cr.v
+rtl/kp_sched/kp_sched_depth.v
 rtl/kp_sched/kp_sched.v
 rtl/kp_pfc/kp_pfc.v
 rtl/kp_pfc/kp_pfc_port.v

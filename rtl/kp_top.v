@@ -250,6 +250,9 @@ module kp_top (
   wire [KP_CR_W-1:0] sc_cr_data;
   wire sc_ev_host_pkt;
   wire sc_busy;
+  wire sc_tm_valid;
+  wire sc_tm_en;
+  wire [KP_DEPTH_W-1:0] sc_tm_deq;
 
   // pfc
   wire [NQ-1:0] pf_xoff;
@@ -291,6 +294,7 @@ module kp_top (
   wire [NQ-1:0] cs_pfc_rx_en;
   wire [NUM_PORTS*KP_PFC_RX_RATE_W-1:0] cs_pfc_rx_rate;
   wire [NUM_PORTS*KP_PFC_RX_LIMIT_W-1:0] cs_pfc_rx_limit;
+  wire [NUM_PORTS-1:0] cs_telem_en;
   wire cs_tick;
   wire [KP_TIME_W-1:0] cs_now_us;
   wire cs_rx_hold;
@@ -556,6 +560,26 @@ module kp_top (
     .lk_busy(lk_busy)
   );
 
+  // dequeue depth, sampled at each packet's first cell read
+  kp_sched_depth #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_sched_depth (
+    .clk(clk),
+    .scan_en(scan_en),
+    .rst_n(rst_sync_n),
+    .lk_rd_valid(lk_rd_valid),
+    .lk_rd_first(lk_rd_side[KP_RS_FIRST]),
+    .lk_rd_len(lk_rd_side[KP_RS_META_LSB+KP_HM_LEN_LSB+:KP_LEN_W]),
+    .bf_rd_ready(bf_rd_ready),
+    .bf_rd_fire(bf_rd_fire),
+    .bf_rd_rl(bf_rd_rl),
+    .ad_pp_occ(ad_pp_occ),
+    .cs_telem_en(cs_telem_en),
+    .sc_tm_valid(sc_tm_valid),
+    .sc_tm_en(sc_tm_en),
+    .sc_tm_deq(sc_tm_deq)
+  );
+
   kp_sched #(
     .NUM_PORTS(NUM_PORTS)
   ) u_sched (
@@ -577,6 +601,9 @@ module kp_top (
     .bf_out_data(bf_out_data),
     .bf_out_side(bf_out_side),
     .bf_out_ecc_err(bf_out_ecc_err),
+    .sc_tm_valid(sc_tm_valid),
+    .sc_tm_en(sc_tm_en),
+    .sc_tm_deq(sc_tm_deq),
     .cs_strict_mask(cs_strict_mask),
     .cs_drr_quantum(cs_drr_quantum),
     .cs_qstopped(cs_qstopped),
@@ -758,6 +785,7 @@ module kp_top (
     .cs_pfc_rx_en(cs_pfc_rx_en),
     .cs_pfc_rx_rate(cs_pfc_rx_rate),
     .cs_pfc_rx_limit(cs_pfc_rx_limit),
+    .cs_telem_en(cs_telem_en),
     .cs_tick(cs_tick),
     .cs_now_us(cs_now_us),
     .cs_rx_hold(cs_rx_hold),

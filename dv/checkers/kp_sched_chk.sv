@@ -51,7 +51,56 @@ module kp_sched_chk #(
       host_tvalid && !host_tlast |-> host_tkeep == {64{1'b1}});
 
   a_host_user_spare :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) host_tvalid |-> host_tuser[94:93] == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) host_tvalid |-> !host_tuser[94]);
+
+  // packet length and trailer, from the first beat's length field and flag
+  logic in_packet;
+  logic pkt_telem;
+  logic [13:0] pkt_len;
+  int beat_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet  <= 1'b0;
+      beat_index <= 0;
+    end else if (host_tvalid && host_tready) begin
+      if (!in_packet) begin
+        pkt_telem <= host_tuser[93];
+        pkt_len   <= host_tuser[18:5];
+      end
+      in_packet  <= !host_tlast;
+      beat_index <= host_tlast ? 0 : beat_index + 1;
+    end
+  end
+
+  logic cur_telem;
+  int cur_bytes;
+  int trailer_beat;
+  int trailer_byte;
+
+  always_comb begin
+    cur_telem = in_packet ? pkt_telem : host_tuser[93];
+    cur_bytes = int'(in_packet ? pkt_len : host_tuser[18:5]) + (cur_telem ? 4 : 0);
+    trailer_beat = (cur_bytes - 4) / 64;
+    trailer_byte = (cur_bytes - 4) % 64;
+  end
+
+  a_host_telem_first :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      host_tvalid && in_packet |-> !host_tuser[93]);
+
+  a_host_beats :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      host_tvalid |-> host_tlast == (beat_index == (cur_bytes + 63) / 64 - 1));
+
+  a_host_last_keep :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      host_tvalid && host_tlast |-> $countones(host_tkeep) == (cur_bytes - 1) % 64 + 1);
+
+  // the reserved high nibble of the trailer word is byte F, bits 7:4
+  a_trailer_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      host_tvalid && cur_telem && (beat_index == trailer_beat) |-> host_tdata[trailer_byte*8+4+:4] == 4'd0);
 
   a_host_ecc_last :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) host_tvalid && !host_tlast |-> !host_tuser[95]);

@@ -17,6 +17,9 @@ module kp_sched (
   bf_out_data,
   bf_out_side,
   bf_out_ecc_err,
+  sc_tm_valid,
+  sc_tm_en,
+  sc_tm_deq,
   cs_strict_mask,
   cs_drr_quantum,
   cs_qstopped,
@@ -67,6 +70,11 @@ module kp_sched (
   input wire [KP_CELL_W-1:0] bf_out_data;
   input wire [KP_RS_W-1:0] bf_out_side;
   input wire bf_out_ecc_err;
+
+  // dequeue depth of each packet, in read order
+  input wire sc_tm_valid;
+  input wire sc_tm_en;
+  input wire [KP_DEPTH_W-1:0] sc_tm_deq;
 
   // configuration
   input wire [KP_PRIOS-1:0] cs_strict_mask;
@@ -131,6 +139,9 @@ module kp_sched (
     .bf_out_data(bf_out_data),
     .bf_out_side(bf_out_side),
     .bf_out_ecc_err(bf_out_ecc_err),
+    .sc_tm_valid(sc_tm_valid),
+    .sc_tm_en(sc_tm_en),
+    .sc_tm_deq(sc_tm_deq),
     .sc_fmt_wr_valid(sc_fmt_wr_valid),
     .sc_fmt_wr_data(sc_fmt_wr_data),
     .sc_fmt_wr_bytes(sc_fmt_wr_bytes),

@@ -7,9 +7,10 @@ from dataclasses import dataclass, field
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-from sched_model import CELL_BYTES, FCS_BYTES, PRIOS, ArbiterModel, ce_rewrite, load_fields
+from sched_model import CELL_BYTES, FCS_BYTES, PRIOS, ArbiterModel, ce_rewrite, host_beats, load_fields, trailer
 
 CLOCK_PERIOD_PS = 3000
+DEPTH_MAX = (1 << 14) - 1
 WALKER_CELLS = 24
 F = load_fields("kp_params.vh", "kp_records.vh")
 
@@ -23,15 +24,24 @@ class Packet:
     l3off: int = 0
     ecc: list = field(default_factory=list)
     seq: int = 0
+    telem: int = 0
+    enq_depth: int = 0
+    deq_depth: int = 0
 
     @property
     def cells(self):
         return (len(self.frame) + CELL_BYTES - 1) // CELL_BYTES
 
+    @property
+    def length(self):
+        return len(self.frame) - FCS_BYTES
+
     def expected_bytes(self):
         body = self.frame[:-FCS_BYTES]
         if (self.meta >> F["KP_HM_MARK"]) & 1:
             body = ce_rewrite(body, self.ipv, self.l3off, F)
+        if self.telem:
+            body += trailer(self.enq_depth, self.deq_depth)
         return body
 
 
@@ -49,6 +59,8 @@ class Config:
     quanta: tuple = (2048,) * PRIOS
     check_model: bool = True
     ready_gap: bool = False
+    telem_rate: float = 0.0
+    telem_lead: tuple = (1, 2)
 
 
 class SchedBench:
@@ -79,6 +91,9 @@ class SchedBench:
         self.read_takes = 0
         self.drr_bytes = [0] * PRIOS
         self.strict_checks = 0
+        self.tm_pushes = deque()
+        self.last_push_cycle = -1
+        self.stamped = 0
 
     # setup
     async def start(self):
@@ -87,7 +102,7 @@ class SchedBench:
         for name in ("lk_q_nonempty", "lk_deq_ready", "lk_deq_done", "lk_deq_qid", "lk_deq_len",
                      "lk_rd_valid", "bf_rd_ready", "bf_out_valid", "bf_out_data", "bf_out_side",
                      "bf_out_ecc_err", "cs_qstopped", "host_tready", "cr_tdata", "cr_tvalid",
-                     "qc_cr_ready"):
+                     "qc_cr_ready", "sc_tm_valid", "sc_tm_en", "sc_tm_deq"):
             getattr(d, name).value = 0
         d.cs_strict_mask.value = self.cfg.strict_mask
         d.cs_drr_quantum.value = sum(q << (16 * p) for p, q in enumerate(self.cfg.quanta))
@@ -97,11 +112,21 @@ class SchedBench:
         d.rst_n.value = 1
         await RisingEdge(d.clk)
 
-    def add(self, pkt):
+    def add(self, pkt, telem=None):
+        """Queues a packet. Its length field is set from the frame, as the link does, and its
+        enable and depths are drawn unless given."""
         pkt.seq = self.seq
         self.seq += 1
         if not pkt.ecc:
             pkt.ecc = [int(random.random() < self.cfg.ecc_rate) for _ in range(pkt.cells)]
+        len_mask = ((1 << F["KP_LEN_W"]) - 1) << F["KP_HM_LEN_LSB"]
+        pkt.meta = (pkt.meta & ~len_mask) | (pkt.length << F["KP_HM_LEN_LSB"])
+        if telem is None:
+            pkt.telem = int(random.random() < self.cfg.telem_rate)
+            pkt.enq_depth = random.choice((0, 1, DEPTH_MAX, random.getrandbits(14)))
+            pkt.deq_depth = random.choice((0, 1, DEPTH_MAX, random.getrandbits(14)))
+        else:
+            pkt.telem, pkt.enq_depth, pkt.deq_depth = telem
         self.queues[pkt.qid].append(pkt)
 
     def backlog(self):
@@ -135,6 +160,7 @@ class SchedBench:
             value |= pkt.meta << F["KP_RS_META_LSB"]
             value |= pkt.ipv << F["KP_RS_IPV_LSB"]
             value |= pkt.l3off << F["KP_RS_L3OFF_LSB"]
+        value |= pkt.enq_depth << F["KP_RS_ENQD_LSB"]
         return value
 
     def cell_data(self, pkt, index):
@@ -181,6 +207,33 @@ class SchedBench:
         d.lk_rd_valid.value = rd_valid
         d.bf_rd_ready.value = rd_ready
 
+        # cell read; a first cell sends its packet's telemetry entry ahead of the cell,
+        # at the earliest in the cycle of the read
+        if rd_valid and rd_ready:
+            pkt, index = self.walker.popleft()
+            when = max(c + cfg.buf_latency, self.last_out_cycle + 1)
+            if self.inflight:
+                when = max(when, self.inflight[-1][0] + 1)
+            if random.random() < cfg.buf_jitter:
+                when += 1
+            self.inflight.append((when, pkt, index))
+            self.read_takes += 1
+            if index == 0:
+                push = max(c, when - random.randint(*cfg.telem_lead), self.last_push_cycle + 1)
+                assert push < when
+                self.last_push_cycle = push
+                self.tm_pushes.append((push, pkt))
+
+        if self.tm_pushes and self.tm_pushes[0][0] == c:
+            _, pkt = self.tm_pushes.popleft()
+            d.sc_tm_valid.value = 1
+            d.sc_tm_en.value = pkt.telem
+            d.sc_tm_deq.value = pkt.deq_depth
+        else:
+            d.sc_tm_valid.value = 0
+            d.sc_tm_en.value = random.getrandbits(1)
+            d.sc_tm_deq.value = random.getrandbits(14)
+
         if self.inflight and self.inflight[0][0] <= c:
             _, pkt, index = self.inflight.popleft()
             d.bf_out_valid.value = 1
@@ -216,17 +269,6 @@ class SchedBench:
             assert when <= c + hi
             self.last_done_cycle = when
             self.done_pipe.append((when, pkt))
-
-        # cell read
-        if rd_valid and rd_ready:
-            pkt, index = self.walker.popleft()
-            when = max(c + cfg.buf_latency, self.last_out_cycle + 1)
-            if self.inflight:
-                when = max(when, self.inflight[-1][0] + 1)
-            if random.random() < cfg.buf_jitter:
-                when += 1
-            self.inflight.append((when, pkt, index))
-            self.read_takes += 1
 
         # host stream
         tvalid = int(d.host_tvalid.value)
@@ -278,9 +320,15 @@ class SchedBench:
         ecc = int(any(pkt.ecc))
         first_user = beats[0][2]
         assert first_user & meta_mask == pkt.meta, f"packet {pkt.seq}: metadata differs"
+        want_beats, want_last = host_beats(pkt.length, pkt.telem)
+        assert (len(beats), beats[-1][1]) == (want_beats, want_last), (
+            f"packet {pkt.seq} of {pkt.length} bytes, trailer {pkt.telem}: {len(beats)} beats ending in "
+            f"{beats[-1][1]} bytes, expected {want_beats} and {want_last}")
         for i, (_, _, user) in enumerate(beats):
-            want_user = (pkt.meta if i == 0 else 0) | (ecc << F["KP_HM_ECC"] if i == len(beats) - 1 else 0)
+            want_user = (pkt.meta | (pkt.telem << F["KP_HM_TELEM"]) if i == 0 else 0)
+            want_user |= ecc << F["KP_HM_ECC"] if i == len(beats) - 1 else 0
             assert user == want_user, f"packet {pkt.seq} beat {i}: tuser {user:#x}, expected {want_user:#x}"
+        self.stamped += pkt.telem
         self.delivered.append(pkt)
 
     async def run(self, cycles, producer=None):
@@ -290,8 +338,8 @@ class SchedBench:
     async def drain(self, limit=20000):
         """Runs until every dequeued packet is delivered and the unit is idle."""
         for _ in range(limit):
-            if (not self.backlog() and not self.expected and not self.done_pipe
-                    and not self.walker and not self.inflight and not int(self.dut.sc_busy.value)):
+            if (not self.backlog() and not self.expected and not self.done_pipe and not self.walker
+                    and not self.inflight and not self.tm_pushes and not int(self.dut.sc_busy.value)):
                 return
             await self.step()
         raise AssertionError(f"watchdog: not drained after {limit} cycles, "

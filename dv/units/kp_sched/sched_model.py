@@ -37,6 +37,21 @@ def load_fields(*names):
     return fields
 
 
+DEPTH_MAX = (1 << 14) - 1
+
+
+def trailer(enq_depth, deq_depth):
+    """The 4-byte telemetry word in network byte order: 4 reserved zero bits, then the two depths."""
+    assert 0 <= enq_depth <= DEPTH_MAX and 0 <= deq_depth <= DEPTH_MAX
+    return ((enq_depth << 14) | deq_depth).to_bytes(4, "big")
+
+
+def host_beats(length, telem):
+    """Beats and last-beat bytes of a packet of frame length F without FCS, stamped or not."""
+    size = length + FCS_BYTES if telem else length
+    return (size + CELL_BYTES - 1) // CELL_BYTES, (size - 1) % CELL_BYTES + 1
+
+
 class ArbiterModel:
     """Strict priority plus DRR, one decision per cycle."""
 
