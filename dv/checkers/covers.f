@@ -7,3 +7,4 @@ dv/checkers/kp_pfc_port_cov.sv
 dv/checkers/kp_top_cov.sv
 dv/checkers/kp_ingress_ctrl_cov.sv
 dv/checkers/kp_pfc_rx_cov.sv
+dv/checkers/kp_sched_fmt_cov.sv
