@@ -7,14 +7,14 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
+from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
 from kpmac import FrameQueue, MacDriver, WireFrame, wire_record  # noqa: E402
-from kpmodel import KpModel, Meta, QpEntry, packets, qp_data, regs  # noqa: E402
+from kpmodel import KpModel, Meta, QpEntry, packets, qp_data, regs, telem  # noqa: E402
 
 CLK_NS = 3
 # stages of the reset synchronizer in kp_top
@@ -26,6 +26,12 @@ RESP_SLVERR = 2
 
 class CheckError(AssertionError):
     pass
+
+
+class HostTiming:
+    def __init__(self, end, offers):
+        self.end = end
+        self.offers = offers
 
 
 def random_pause(rng, busy):
@@ -127,6 +133,18 @@ class KpEnv:
         self.next_label = None
         self.decision_delay = 4
         self.verdict_delay = 4
+
+        # telemetry: exact depths are asked for by the frame (record.exact) or for every frame admitted, or
+        # delivered, while a flag is set
+        self.telem_check = True
+        self.telem_exact_enq = False
+        self.telem_exact_deq = False
+        self.stamps = []
+        # bounded, because an environment that puts its packets together itself never takes these
+        self.host_timing = deque(maxlen=4096)
+        self.host_timing_event = Event()
+        self.driver.frame_listeners.append(self._frame_end)
+
         cocotb.start_soon(self._cycle_counter())
         cocotb.start_soon(self._host_monitor())
         cocotb.start_soon(self._credit_driver())
@@ -134,6 +152,7 @@ class KpEnv:
         cocotb.start_soon(self._pfc_mac())
         cocotb.start_soon(self._pfc_monitor())
         cocotb.start_soon(self._protocol_monitor())
+        cocotb.start_soon(self._host_watch())
         cocotb.start_soon(self._mac_driver())
 
     def error(self, text):
@@ -170,7 +189,48 @@ class KpEnv:
     async def _host_monitor(self):
         while True:
             frame = await self.host.recv(compact=False)
+            if self.telem_check:
+                frame.offers = await self._host_offers(frame)
             self._host_packet(frame)
+
+    async def _host_offers(self, frame):
+        """Offer cycles of the beats of a packet that the sink has put together, from the host watch."""
+        end = frame.sim_time_end
+        for attempt in range(2):
+            while self.host_timing and self.host_timing[0].end < end:
+                self.host_timing.popleft()
+            if self.host_timing and self.host_timing[0].end == end:
+                return self.host_timing.popleft().offers
+            if attempt == 0:
+                self.host_timing_event.clear()
+                await First(self.host_timing_event.wait(), RisingEdge(self.dut.clk))
+        return None
+
+    async def _host_watch(self):
+        """The cycle in which each host beat is first offered, and every accepted beat."""
+        dut = self.dut
+        offers = []
+        offered = False
+        while self.telem_check:
+            await RisingEdge(dut.clk)
+            if self.in_reset:
+                offers = []
+                offered = False
+                continue
+            if not int(dut.host_tvalid.value):
+                offered = False
+                continue
+            cycle = self.edge_index()
+            if not offered:
+                offers.append(cycle)
+                offered = True
+            if int(dut.host_tready.value):
+                offered = False
+                self.model.telem.enable.beat_accepted(cycle)
+                if int(dut.host_tlast.value):
+                    self.host_timing.append(HostTiming(get_sim_time(), offers))
+                    self.host_timing_event.set()
+                    offers = []
 
     def _host_packet(self, frame):
         lanes = len(frame.tdata)
@@ -186,7 +246,7 @@ class KpEnv:
         self.last_host_cycle = self.cycle
 
         # tuser bits without a field are zero
-        meta_mask = (1 << 93) - 1
+        meta_mask = (1 << (telem.TUSER_BIT + 1)) - 1
         ecc_bit = 1 << 95
         for index, value in enumerate(tuser):
             allowed = 0
@@ -206,18 +266,89 @@ class KpEnv:
             self.error(f"unexpected host packet: queue {key}, {len(data)} bytes, meta {meta}")
             return
         expected = queue.popleft()
-        if data != expected.data:
-            diff = next((i for i in range(min(len(data), len(expected.data))) if data[i] != expected.data[i]),
-                        min(len(data), len(expected.data)))
+        body = data
+        if meta.telem:
+            body = data[:meta.length]
+            size = meta.length + telem.TRAILER_BYTES
+            if len(data) != size or beats != telem.host_beats(meta.length, True):
+                self.error(f"host packet {self.received} on queue {key}: {len(data)} bytes in {beats} beats with "
+                           f"a trailer, {size} bytes in {telem.host_beats(meta.length, True)} expected")
+        if body != expected.data:
+            diff = next((i for i in range(min(len(body), len(expected.data))) if body[i] != expected.data[i]),
+                        min(len(body), len(expected.data)))
             self.error(f"host packet on queue {key}: data differs at byte {diff} "
-                       f"(length {len(data)}, expected {len(expected.data)})")
+                       f"(length {len(body)}, expected {len(expected.data)})")
         if meta != expected.meta:
             self.error(f"host packet on queue {key}: metadata {meta}, expected {expected.meta}")
+        if self.telem_check:
+            self._telem_packet(getattr(frame, "offers", None), meta, data, expected)
         self.model.delivered(expected.meta, expected.cells_used)
         if self.keep_delivered:
             self.delivered.append((meta, data))
         if meta.roce and self.credit_echo:
             self.credit_queue.append((meta.qpn, meta.gen, meta.cells))
+
+    def _telem_packet(self, offers, meta, data, expected):
+        """The trailer against the enable each packet may sample and the depths the model gives."""
+        telemetry = self.model.telem
+        label = f"host packet {self.received} (port {meta.port}, queue {meta.aprio}, {meta.length} bytes)"
+        if not offers:
+            if meta.telem or any(telemetry.enable.value(port) for port in range(self.num_ports)):
+                self.error(f"{label}: no beat timing from the host watch, so its trailer cannot be checked")
+            return
+        allowed = telemetry.enable.allowed(meta.port, offers[0])
+        if meta.telem not in allowed:
+            self.error(f"{label}: bit 93 is {int(meta.telem)} with its first beat offered in cycle {offers[0]}, "
+                       f"TELEM.EN allows {sorted(int(value) for value in allowed)}")
+        depths = telemetry.depths
+        if not meta.telem:
+            depths.delivered(expected, offers)
+            return
+        if depths.frame(expected) is None:
+            self.error(f"{label}: stamped, and the model has no arrival of its frame")
+            return
+
+        fields = telem.parse_trailer(data[meta.length:meta.length + telem.TRAILER_BYTES])
+        bounds = depths.bounds(expected, offers[0])
+        exact = set(getattr(expected, "exact", ()))
+        if self.telem_exact_deq:
+            exact.add("deq")
+        stamp = telem.Stamp(meta, fields.enq, fields.deq, bounds, offers[0], outcome=expected)
+        if "enq" in exact:
+            stamp.enq_exact = telem.saturate(expected.enq_depth)
+        if "deq" in exact:
+            stamp.deq_exact = telem.saturate(depths.deq_exact(expected, offers[0]))
+        depths.delivered(expected, offers)
+        self.stamps.append(stamp)
+
+        if fields.reserved:
+            self.error(f"{label}: trailer reserved bits 0x{fields.reserved:x}")
+        for name, seen, window, wanted in (("ENQ_DEPTH", fields.enq, bounds.enq, stamp.enq_exact),
+                                           ("DEQ_DEPTH", fields.deq, bounds.deq, stamp.deq_exact)):
+            if not window.holds(seen):
+                self.error(f"{label}: {name} {seen} outside its window, {telem.saturate(window.low)} to "
+                           f"{telem.saturate(window.high)}")
+            if wanted is not None and seen != wanted:
+                self.error(f"{label}: {name} {seen}, the model gives exactly {wanted}")
+            if wanted is not None and not window.holds(wanted):
+                self.error(f"{label}: the model's exact {name} {wanted} is outside its own window "
+                           f"{window.low} to {window.high}")
+
+        # the bytes before the trailer still make a frame that passes its checks, unless an uncorrectable
+        # error leaves part of it undefined
+        if meta.ecc:
+            return
+        problems = telem.frame_problems(data[:meta.length])
+        if problems:
+            sent = getattr(expected, "wire", None)
+            before = telem.frame_problems(sent[:-4]) if sent is not None else {}
+            for check, detail in problems.items():
+                if check not in before:
+                    self.error(f"{label}: {check} fails over bytes 0 to {meta.length - 1} ({detail})")
+
+    def _frame_end(self, port, record, cycle):
+        if record.outcome is not None:
+            self.model.telem.depths.ended(record.outcome, self.edge_index())
 
     async def _credit_driver(self):
         dut = self.dut
@@ -308,11 +439,40 @@ class KpEnv:
 
     # registers
     async def write(self, addr, value, model=True):
+        port = self.telem_port(addr)
+        response = None
+        if port is not None and model:
+            response = cocotb.start_soon(self._response_cycle(addr))
         resp = await self.axil.write(addr, int(value).to_bytes(4, "little"))
         if int(resp.resp) != RESP_OKAY:
             self.error(f"write 0x{addr:04x}: response {resp.resp}")
         if model:
             self.model.write(addr, value)
+        if response is not None:
+            self.model.telem.enable.written(port, value & regs.TELEM_EN, await response)
+
+    def telem_port(self, addr):
+        """The port whose TELEM register is at addr, or None."""
+        for port in range(self.num_ports):
+            if addr & 0xFFFC == regs.port_reg(port, regs.P_TELEM):
+                return port
+        return None
+
+    async def _response_cycle(self, addr):
+        """Cycle in which s_axil_bvalid rises for the write to addr that starts next."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if (int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value) and
+                    int(dut.s_axil_awaddr.value) & 0xFFFC == addr & 0xFFFC):
+                break
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axil_bvalid.value):
+                return self.edge_index()
+
+    async def telem_enable(self, port, value=1):
+        await self.write(regs.port_reg(port, regs.P_TELEM), value)
 
     async def read(self, addr):
         resp = await self.axil.read(addr, 4)
@@ -380,6 +540,7 @@ class KpEnv:
         self.credit_queue.clear()
         self.cnp_seen.clear()
         self.pfc_frames.clear()
+        self.host_timing.clear()
         self.in_reset = False
 
     async def wait_init(self, max_polls=2000):
@@ -444,6 +605,11 @@ class KpEnv:
         decided, verdict = self.decision_cycles(record)
         outcome = self.model.receive(record.port, record.wire, record.fcs_error, now_us=now_us,
                                      aborted=record.aborted, cycle=decided, verdict_cycle=verdict)
+        outcome.wire = record.wire
+        outcome.exact = set(getattr(record, "exact", ()))
+        if self.telem_exact_enq:
+            outcome.exact.add("enq")
+        self.model.telem.depths.started(outcome, self.edge_index())
         if outcome.forwarded:
             key = (outcome.meta.port, outcome.meta.qprio)
             self.expected.setdefault(key, deque()).append(outcome)
