@@ -1,7 +1,11 @@
 module kp_link_chk #(
     parameter int NUM_PORTS = 1,
     parameter int BANKS = 8,
-    parameter int ROWS = 2048
+    parameter int ROWS = 2048,
+    parameter int RS_W = 123,
+    parameter int RS_FIRST = 0,
+    parameter int ENQD_LSB = 109,
+    parameter int DEPTH_W = 14
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,6 +45,16 @@ module kp_link_chk #(
     input logic [$clog2(BANKS)+$clog2(ROWS)-1:0] lk_rd_cell,
     input logic bf_rd_ready,
     input logic lk_rel0_valid,
+    input logic [RS_W-1:0] lk_rd_side,
+    input logic rs_commit,
+    input logic [$clog2(BANKS)+$clog2(ROWS)-1:0] rs_head,
+    input logic [1:0] rs_port,
+    input logic [2:0] rs_aprio,
+    input logic [7:0] rs_release,
+    input logic [DEPTH_W-1:0] rs_enqd,
+    input logic lk_rel1_valid,
+    input logic [4:0] lk_rel1_qid,
+    input logic [7:0] lk_rel1_cells,
     input logic lk_unch_valid,
     input logic [35:0] lk_unch_data,
     input logic qc_unch_ready
@@ -165,6 +179,76 @@ module kp_link_chk #(
   a_rel0_on_fire :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) lk_rel0_valid == bf_rd_fire);
 
+  // Counted releases leave in the order their packets were resolved. The head
+  // cell of a committed packet owes its surplus until that release has left,
+  // and its first cell may not be read before, so that the dequeue depth
+  // sampled at that read never counts the surplus.
+  localparam int RING = 4;
+  logic ring_commit[RING];
+  logic [CELL_W-1:0] ring_head[RING];
+  logic [4:0] ring_qid[RING];
+  logic [7:0] ring_cells[RING];
+  logic [1:0] ring_wr;
+  logic [1:0] ring_rd;
+  logic [2:0] ring_count;
+  logic [CELLS-1:0] surplus_owed;
+  wire release_added = res_valid && rs_release != 8'd0;
+  wire [4:0] release_qid = {rs_port, rs_aprio};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wr <= '0;
+      ring_rd <= '0;
+      ring_count <= '0;
+      surplus_owed <= '0;
+    end else begin
+      if (lk_rel1_valid && ring_commit[ring_rd]) surplus_owed[ring_head[ring_rd]] <= 1'b0;
+      if (release_added && rs_commit) surplus_owed[rs_head] <= 1'b1;
+      ring_wr <= ring_wr + 2'(release_added);
+      ring_rd <= ring_rd + 2'(lk_rel1_valid);
+      ring_count <= ring_count + 3'(release_added) - 3'(lk_rel1_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_added) begin
+      ring_commit[ring_wr] <= rs_commit;
+      ring_head[ring_wr] <= rs_head;
+      ring_qid[ring_wr] <= release_qid;
+      ring_cells[ring_wr] <= rs_release;
+    end
+  end
+
+  a_release_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      release_added |-> ring_count < 3'(RING));
+
+  a_release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      lk_rel1_valid |-> ring_count != '0 && lk_rel1_qid == ring_qid[ring_rd] && lk_rel1_cells == ring_cells[ring_rd]);
+
+  a_surplus_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      bf_rd_fire |-> !surplus_owed[bf_rd_cell]);
+
+  // every cell read of a packet carries the enqueue depth of its decision
+  logic [DEPTH_W-1:0] head_enqd[CELLS];
+  logic [DEPTH_W-1:0] packet_enqd_q;
+  wire [DEPTH_W-1:0] read_enqd = lk_rd_side[ENQD_LSB+:DEPTH_W];
+
+  always_ff @(posedge clk) begin
+    if (res_valid && rs_commit) head_enqd[rs_head] <= rs_enqd;
+    if (lk_rd_valid && bf_rd_ready && lk_rd_side[RS_FIRST]) packet_enqd_q <= read_enqd;
+  end
+
+  a_read_enqd_first :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      lk_rd_valid && lk_rd_side[RS_FIRST] |-> read_enqd == head_enqd[lk_rd_cell]);
+
+  a_read_enqd_rest :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      lk_rd_valid && !lk_rd_side[RS_FIRST] |-> read_enqd == packet_enqd_q);
+
   // uncharge handshake
   a_unch_hold :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
@@ -175,7 +259,11 @@ endmodule
 bind kp_link kp_link_chk #(
     .NUM_PORTS(NUM_PORTS),
     .BANKS(BANKS),
-    .ROWS(ROWS)
+    .ROWS(ROWS),
+    .RS_W(KP_RS_W),
+    .RS_FIRST(KP_RS_FIRST),
+    .ENQD_LSB(KP_RS_ENQD_LSB),
+    .DEPTH_W(KP_DEPTH_W)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -215,6 +303,16 @@ bind kp_link kp_link_chk #(
     .lk_rd_cell(lk_rd_cell),
     .bf_rd_ready(bf_rd_ready),
     .lk_rel0_valid(lk_rel0_valid),
+    .lk_rd_side(lk_rd_side),
+    .rs_commit(rs_commit),
+    .rs_head(rs_head),
+    .rs_port(rs_port),
+    .rs_aprio(rs_aprio),
+    .rs_release(rs_release),
+    .rs_enqd(rs_enqd),
+    .lk_rel1_valid(lk_rel1_valid),
+    .lk_rel1_qid(lk_rel1_qid),
+    .lk_rel1_cells(lk_rel1_cells),
     .lk_unch_valid(lk_unch_valid),
     .lk_unch_data(lk_unch_data),
     .qc_unch_ready(qc_unch_ready)

@@ -72,7 +72,7 @@ module kp_link (
   localparam CC_W = KP_PKT_CELLS_W;
   localparam DEC_ST_W = KP_DEC_W - KP_DEC_ADMIT;
   localparam PD_META_W = KP_HM_META_W - KP_HM_LEN_LSB;
-  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W;
+  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W + KP_DEPTH_W;
   localparam [KP_LEN_W-1:0] FCS_BYTES = 4;
   localparam [31:0] LAST_PORT_32 = NUM_PORTS - 1;
   localparam [KP_PORT_W-1:0] LAST_PORT = LAST_PORT_32[KP_PORT_W-1:0];
@@ -309,6 +309,7 @@ module kp_link (
   wire [1:0] rs_ipv = rs_dec[KP_DEC_IPV_LSB-KP_DEC_ADMIT+:2];
   wire [KP_L3OFF_W-1:0] rs_l3off = rs_dec[KP_DEC_L3OFF_LSB-KP_DEC_ADMIT+:KP_L3OFF_W];
   wire rs_qpchg = rs_dec[KP_DEC_QPCHG-KP_DEC_ADMIT];
+  wire [KP_DEPTH_W-1:0] rs_enqd = rs_dec[KP_DEC_ENQD_LSB-KP_DEC_ADMIT+:KP_DEPTH_W];
 
   wire rs_commit = rs_admit && rs_good;
   wire [CC_W-1:0] rs_excess = (rs_charge > rs_cells) ? rs_charge - rs_cells : {CC_W{1'b0}};
@@ -359,7 +360,7 @@ module kp_link (
   always @(posedge cm_clk) begin
     cm_qid_q  <= {rs_port, rs_qprio};
     cm_head_q <= rs_head;
-    cm_desc_q <= {rs_l3off, rs_ipv, rs_meta[KP_HM_META_W-1:KP_HM_LEN_LSB]};
+    cm_desc_q <= {rs_enqd, rs_l3off, rs_ipv, rs_meta[KP_HM_META_W-1:KP_HM_LEN_LSB]};
   end
 
   // rollback and release

@@ -41,7 +41,7 @@ module kp_link_queue (
   localparam ROW_W = $clog2(ROWS);
   localparam CELL_W = BANK_W + ROW_W;
   localparam PD_META_W = KP_HM_META_W - KP_HM_LEN_LSB;
-  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W;
+  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W + KP_DEPTH_W;
   localparam WORD_W = CELL_W + PD_W;
   localparam PKT_W = KP_QID_W + CELL_W + PD_W;
   localparam WALK_DEPTH = 2;

@@ -32,7 +32,7 @@ module kp_link_walk (
   localparam ROW_W = $clog2(ROWS);
   localparam CELL_W = BANK_W + ROW_W;
   localparam PD_META_W = KP_HM_META_W - KP_HM_LEN_LSB;
-  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W;
+  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W + KP_DEPTH_W;
   localparam REM_W = KP_LEN_W + 1;
   localparam [REM_W-1:0] CELL_BYTES = 15'd64;
   localparam [REM_W-1:0] FCS_BYTES = 4;
@@ -139,6 +139,7 @@ module kp_link_walk (
   assign lk_rd_side[KP_RS_META_LSB+:KP_HM_META_W] = meta;
   assign lk_rd_side[KP_RS_IPV_LSB+:2] = desc_q[PD_META_W+:2];
   assign lk_rd_side[KP_RS_L3OFF_LSB+:KP_L3OFF_W] = desc_q[PD_META_W+2+:KP_L3OFF_W];
+  assign lk_rd_side[KP_RS_ENQD_LSB+:KP_DEPTH_W] = desc_q[PD_META_W+2+KP_L3OFF_W+:KP_DEPTH_W];
   assign lk_rd_rl[KP_RL_PORT_LSB+:KP_PORT_W] = qid_q[KP_PRIO_W+:KP_PORT_W];
   assign lk_rd_rl[KP_RL_APRIO_LSB+:KP_PRIO_W] = desc_q[KP_HM_APRIO_LSB-KP_HM_LEN_LSB+:KP_PRIO_W];
 

@@ -9,12 +9,13 @@ from dataclasses import dataclass
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-from link_model import CELL_BYTES, PRIOS, LinkModel, Packet
+from link_model import CELL_BYTES, F, PRIOS, LinkModel, Packet
 
 CLOCK_PERIOD_PS = 3000
 BUF_FIFO_DEPTH = 16
 WAKE_CYCLES = 4
 DEQ_DONE_LATENCY = 3
+DEPTH_MAX = F["KP_DEPTH_MAX"]
 
 
 @dataclass
@@ -26,6 +27,7 @@ class Config:
     admit_rate: float = 0.75
     good_rate: float = 0.85
     extra_charge: int = 3
+    fixed_charge: int = 0
     dec_delay: tuple = (0, 14)
     vd_delay: tuple = (1, 8)
     deq_rate: float = 0.7
@@ -79,6 +81,10 @@ class LinkBench:
         self.deq_pending = deque()
         self.expected_reads = deque()
         self.first_reads = []
+        # surplus releases against first reads
+        self.last_resolved = None
+        self.surplus_gaps = []
+        self.deq_after_resolve = []
         # bank sleep
         self.sleep = [0] * self.banks
         self.wake_count = [WAKE_CYCLES] * self.banks
@@ -100,6 +106,11 @@ class LinkBench:
             link_buffer_full=0,
             sleeps=0,
             reads=0,
+            desc_from_tail=0,
+            desc_from_write_reg=0,
+            desc_from_dram_buffer=0,
+            desc_from_ram=0,
+            surplus_first_read=0,
         )
 
     # setup
@@ -129,6 +140,8 @@ class LinkBench:
         admit = rng.random() < cfg.admit_rate
         good = rng.random() < cfg.good_rate
         charge = ncells + rng.randint(0, cfg.extra_charge) if good else rng.randint(1, ncells + 2)
+        if cfg.fixed_charge:
+            charge = cfg.fixed_charge
         pkt = Packet(port=port, seq=seq, length=length, admit=admit,
                      qprio=rng.choice(cfg.qprios), aprio=rng.randrange(PRIOS),
                      charge=min(charge, 255), good=good)
@@ -143,6 +156,7 @@ class LinkBench:
         pkt.ipv = rng.randint(0, 2)
         pkt.l3off = rng.choice((14, 18, 22))
         pkt.qpchg = int(admit and pkt.roce and rng.random() < 0.7)
+        pkt.enqd = rng.choice((0, DEPTH_MAX, rng.getrandbits(14), rng.getrandbits(14)))
         return pkt
 
     def bus_cell(self):
@@ -337,6 +351,8 @@ class LinkBench:
         assert int(d.lk_rel0_valid.value) == int(fire), "lk_rel0 does not follow bf_rd_fire"
         if fire:
             freed = model.free(self.rq[0], by_rollback=False)
+            if self.rq[0] == freed.cells[0]:
+                self.first_fire(freed)
             qid = int(d.lk_rel0_qid.value)
             assert qid == freed.rel_qid, f"lk_rel0_qid {qid} expected {freed.rel_qid}"
             model.rel0_seen[qid] += 1
@@ -357,6 +373,7 @@ class LinkBench:
             assert op in model.rel_ops_expected, f"unexpected counted release {op}"
             model.rel_ops_expected.remove(op)
             model.rel1_seen[op[0]] += op[1]
+        self.check_counted_release()
         if int(d.lk_unch_valid.value) and unch_ready:
             word = int(d.lk_unch_data.value)
             match = [item for item in model.unch_expected if model.unch_word(item) == word]
@@ -413,6 +430,9 @@ class LinkBench:
             assert queue, f"dequeue of queue {deq} that holds no committed packet in the model"
             pkt = queue.popleft()
             self.deq_pending.append((pkt, self.cycle))
+            pkt.deq_cycle = self.cycle
+            if pkt.unit_res_cycle is not None:
+                self.deq_after_resolve.append(self.cycle - pkt.unit_res_cycle)
             self.expected_reads.extend(pkt.reads())
 
         # decisions and verdicts take effect at this edge
@@ -421,9 +441,52 @@ class LinkBench:
         if vd is not None:
             vd.vd_cycle = self.cycle
         model.resolve()
+        self.count_descriptor_path()
+        self.last_resolved = None
         if int(d.res_valid.value):
-            model.unit_resolved(int(d.res_port.value))
+            pkt = model.unit_resolved(int(d.res_port.value))
+            pkt.unit_res_cycle = self.cycle
+            self.last_resolved = pkt
         assert not int(d.lk_int_parity.value), "parity error reported"
+
+    def check_counted_release(self):
+        """A packet resolved in the last cycle releases its surplus or its charge in this one."""
+        d, pkt = self.dut, self.last_resolved
+        valid = int(d.lk_rel1_valid.value)
+        amount = 0
+        if pkt is not None:
+            amount = pkt.surplus if pkt.commits else (pkt.charge if pkt.admit else 0)
+        assert valid == int(amount > 0), (
+            f"lk_rel1_valid {valid} a cycle after packet {pkt.seq if pkt else None} was resolved")
+        if valid:
+            op = (int(d.lk_rel1_qid.value), int(d.lk_rel1_cells.value))
+            assert op == (pkt.rel_qid, amount), f"counted release {op} for packet {pkt.seq}"
+            if pkt.commits:
+                pkt.surplus_cycle = self.cycle
+
+    def first_fire(self, pkt):
+        """The surplus of a packet leaves on lk_rel1 before its first cell is read."""
+        if pkt.surplus == 0:
+            return
+        assert pkt.surplus_cycle is not None and pkt.surplus_cycle < self.cycle, (
+            f"packet {pkt.seq}: first cell read in cycle {self.cycle}, surplus released in "
+            f"cycle {pkt.surplus_cycle}")
+        self.surplus_gaps.append(self.cycle - pkt.surplus_cycle)
+        self.cover["surplus_first_read"] += 1
+
+    def count_descriptor_path(self):
+        """Where the descriptor of the packet dequeued a cycle ago comes from."""
+        queue = self.dut.u_queue
+        if not int(queue.deq1_valid_q.value):
+            return
+        if int(queue.deq1_single_q.value):
+            self.cover["desc_from_tail"] += 1
+        elif int(queue.deq1_fwd_q.value):
+            self.cover["desc_from_write_reg"] += 1
+        elif int(queue.g_bank[int(queue.deq1_bank_q.value)].u_dram.fwd_q.value):
+            self.cover["desc_from_dram_buffer"] += 1
+        else:
+            self.cover["desc_from_ram"] += 1
 
     def check_counters(self):
         """Cell conservation per bank and against the model, every cycle."""

@@ -59,6 +59,7 @@ class Packet:
     ipv: int = 0
     l3off: int = 0
     qpchg: int = 0
+    enqd: int = 0
     cells: list = field(default_factory=list)
     freed: int = 0
     dropped: int = 0
@@ -68,6 +69,9 @@ class Packet:
     vd_cycle: int = None
     done_cycle: int = None
     resolved: bool = False
+    unit_res_cycle: int = None
+    surplus_cycle: int = None
+    deq_cycle: int = None
 
     @property
     def ncells(self):
@@ -80,6 +84,10 @@ class Packet:
     @property
     def rel_qid(self):
         return self.port * PRIOS + self.aprio
+
+    @property
+    def surplus(self):
+        return max(self.charge - len(self.cells), 0) if self.commits else 0
 
     @property
     def commits(self):
@@ -104,7 +112,7 @@ class Packet:
         w = put(w, F["KP_DEC_IPV_LSB"], 2, self.ipv)
         w = put(w, F["KP_DEC_L3OFF_LSB"], 5, self.l3off)
         w = put(w, F["KP_DEC_QPCHG"], 1, self.qpchg)
-        return w
+        return put(w, F["KP_DEC_ENQD_LSB"], F["KP_DEPTH_W"], self.enqd)
 
     def vd_word(self):
         w = put(0, F["KP_VD_PORT_LSB"], 2, self.port)
@@ -135,6 +143,7 @@ class Packet:
             side = put(side, F["KP_RS_META_LSB"], F["KP_HM_META_W"], self.meta())
             side = put(side, F["KP_RS_IPV_LSB"], 2, self.ipv)
             side = put(side, F["KP_RS_L3OFF_LSB"], 5, self.l3off)
+            side = put(side, F["KP_RS_ENQD_LSB"], F["KP_DEPTH_W"], self.enqd)
             rl = put(put(0, F["KP_RL_PORT_LSB"], 2, self.port), F["KP_RL_APRIO_LSB"], 3, self.aprio)
             out.append((cell, side, rl, self))
         return out
@@ -228,6 +237,7 @@ class LinkModel:
         pkt = self.awaiting_unit[port].popleft()
         if pkt.admit and not pkt.commits:
             self.held += len(pkt.cells) - pkt.freed
+        return pkt
 
     def unch_word(self, item):
         qpn, gen, cells = item

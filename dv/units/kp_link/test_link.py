@@ -22,7 +22,8 @@ async def test_mixed_traffic(dut):
     report(dut, bench)
     cover = bench.cover
     for name in ("commit_deq_same_queue", "free_push_pop_same_bank", "decision_before_first_write",
-                 "reject_mid_packet", "read_delayed"):
+                 "reject_mid_packet", "read_delayed", "desc_from_tail", "desc_from_write_reg",
+                 "desc_from_ram", "surplus_first_read"):
         assert cover[name] > 0, f"{name} never happened"
 
 
@@ -87,3 +88,24 @@ async def test_single_queue_rate(dut):
     dut._log.info("%d packets read in %d cycles", count, span)
     if bench.num_ports == 1:
         assert span <= 2 * (count - 1), f"{count} packets took {span} cycles, over two cycles each"
+
+
+@cocotb.test()
+async def test_surplus_first_read(dut):
+    """Frames charged ceil(MAX_FRAME / 64) cells are dequeued as soon as they commit.
+
+    Every surplus must leave on lk_rel1 before the first cell of its packet is read,
+    which the bench asserts for each packet.
+    """
+    bench = LinkBench(dut, Config(packets=200, max_cells=3, fixed_charge=144, admit_rate=1.0,
+                                  good_rate=1.0, qprios=(1, 6), deq_rate=1.0, same_queue=0.0,
+                                  room_rate=1.0, read_delay_rate=0.0, write_stall_rate=0.0,
+                                  bus_rate=0.3, seed=SEED + 6))
+    await bench.run()
+    report(dut, bench)
+    assert bench.cover["surplus_first_read"] == bench.model.committed
+    earliest = min(bench.deq_after_resolve)
+    gap = min(bench.surplus_gaps)
+    dut._log.info("dequeue %d cycles after the resolution at the earliest, first read %d cycles "
+                  "after the surplus release at the earliest", earliest, gap)
+    assert earliest == 2, f"no packet was dequeued in the first cycle its queue showed it ({earliest})"
