@@ -51,7 +51,7 @@ module kp_link_formal #(
   wire [13:0] lk_deq_len;
   wire lk_rd_valid;
   wire [CELL_W-1:0] lk_rd_cell;
-  wire [108:0] lk_rd_side;
+  wire [122:0] lk_rd_side;
   wire [4:0] lk_rd_rl;
   wire [7:0] lk_q_nonempty;
   wire lk_rel0_valid;
@@ -102,8 +102,8 @@ module kp_link_formal #(
   wire [3:0] vd_ahead = vd_q - started_q;
   wire dec_valid = rst_n && in_dec_go && (dec_ahead <= 4'd1 || dec_ahead[3]);
   wire vd_valid = rst_n && in_vd_go && (vd_ahead <= 4'd1 || vd_ahead[3]);
-  wire [87:0] dec_data = {
-    in_dec_qpchg, 5'd0, 2'd0, 1'b0, 1'b0, 24'd0, 8'd0, 4'd0, 24'd0, 1'b0,
+  wire [101:0] dec_data = {
+    14'd0, in_dec_qpchg, 5'd0, 2'd0, 1'b0, 1'b0, 24'd0, 8'd0, 4'd0, 24'd0, 1'b0,
     8'({1'b0, in_dec_charge} + 3'd1), 2'd0, in_dec_aprio, 2'd0, in_dec_qprio, in_dec_admit, 2'd0
   };
   wire [5:0] vd_data = {2'd0, !in_vd_good, in_vd_good, 2'd0};
