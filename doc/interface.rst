@@ -780,8 +780,15 @@ cells of the other packets charged to the queue.
 Exact values
 ------------
 
-Neither sample cycle is visible at the ports, so the depths are exact only
-under these conditions.
+Neither sample cycle is visible at the ports. The block decides a frame, and
+releases the charge of a frame that fails its checks, no later than 64 cycles
+(KP1) or 1,024 cycles (KP4) after the acceptance of the frame's last beat. A
+cell is released when it is read, which is no later than the offer of its own
+host beat and no earlier than the offer of the host beat 24 beats ahead of it
+in the host stream. A stored cell without a host beat of its own (the last cell
+of a packet without a trailer whose F modulo 64 is 61, 62, 63 or 0) is released
+no later than the offer of the packet's last host beat. From these points the
+depths are exact under the following conditions.
 
 * ENQ_DEPTH is exact when, from the first beat of the earliest frame of the
   queue still charged to the packet's admission decision, no cell of the queue
@@ -790,21 +797,20 @@ under these conditions.
   holds when the host output is full and ``host_tready`` is low, and every
   frame of the queue is an IP frame that passes its checks and is charged the
   cells it is stored in.
-* DEQ_DEPTH is exact when no frame of any port is accepted from the packet's
-  last beat to its first host beat, and every packet of its accounting queue
-  is in one scheduling queue. It then equals the stored cells of the packets of
-  the accounting queue that follow it and are still in the buffer.
+* DEQ_DEPTH is exact when arrivals have stopped before the packet's first cell
+  is read and every packet of its accounting queue is in one scheduling queue.
+  Let S be the cycle 64 (KP1) or 1,024 (KP4) cycles after the last beat
+  accepted at any port, with no beat accepted from then until the packet's
+  first host beat. A packet whose first host beat is offered after the host has
+  accepted 24 beats from S on has a DEQ_DEPTH equal to the stored cells of the
+  packets of its accounting queue that follow it in the buffer.
 
 Under mixed traffic both samples fall in the window from the acceptance of the
-packet's first beat to the cycle its first beat is offered to the host, and
-each depth lies between the smallest and the largest occupancy of the
-accounting queue in that window, less c for DEQ_DEPTH. The occupancy follows
-the rules of Admission and Release. In port terms a frame of the queue is
-charged no earlier than the acceptance of its first beat and no later than the
-offer of its first host beat. Each cell is released no later than the offer of
-its host beat and, because the host output holds at most 16 cells read ahead,
-no earlier than 16 cells of host beats before it. The charge of a frame that
-fails its checks is released after the acceptance of its last beat. The
+packet's first beat to the offer of its first host beat, and each depth lies
+between the smallest and the largest occupancy of the accounting queue in that
+window, less c for DEQ_DEPTH. A frame of the queue is charged no earlier than
+the acceptance of its first beat and no later than the decision bound above,
+and its cells and any failed charge leave by the release points above. The
 ordering rules of Where requests meet settle a change that lands in the sample
 cycle.
 
