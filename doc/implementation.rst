@@ -304,6 +304,69 @@ Each queue whose header event is in stage 2 is flagged from a register
 that cycle (Interface specification, PFC generation). The flag is set from
 stage 1, so the decision does not feed the pause state.
 
+The enqueue depth of a decision (Interface specification, Queue-depth
+telemetry) is the depth that the queue judgement of ECN marking reads in stage
+2, with the charge of the operation ahead forwarded. ``kp_admission``
+saturates it to 14 bits and carries it through stages 3 and 4 in registers of
+its own, whose gates open with the header valid of the stage before, as those
+of ``kp_ecn`` do, and puts it into the decision record beside the ECN unit's
+register. The checker asserts that every decision carries the saturated
+occupancy of its queue in the cycle its header was in stage 2. The cap keeps
+every queue at 16,128 cells or fewer, so the saturation is never reached.
+
+Releases are registered on entry and applied in the next cycle, so a release
+that reaches ``kp_admit`` in cycle t is counted in ``ad_pp_occ`` from cycle
+t + 2, and a stage-2 charge in cycle t from cycle t + 1. A cell read is
+released in the cycle the buffer performs it (``bf_rd_fire``), one cycle after
+the walker issues it or later when a bank write holds it. The occupancy
+in the cycle after the one in which a first cell is read therefore includes the release of
+every cell read before it and not its own. A frame's surplus leaves
+``kp_link`` in the cycle after its packet is resolved, together with the
+commit, and the packet's first cell is read no earlier than five cycles after
+that, so the surplus is always in the counters first. ``kp_link_chk`` asserts
+this for every packet, and the link unit tests measured the five cycles with
+the scheduler picking each packet as soon as its queue shows it.
+
+Link memories
+=============
+
+Each bank of ``kp_link`` has three single-port memories of 2,048 rows, one row
+for each cell of the bank, behind ``kp_ram_sp``. Every word carries a parity
+bit above its data. The wrapper builds the word from ``fakeram7_2048x39``
+tiles side by side, and the bits of the last tile above the word are written
+as zero and never read.
+
+==============  ================  ====================================  =====
+Memory          Unit              Word                                  Tiles
+==============  ================  ====================================  =====
+Free list       ``kp_link_free``  12 bits, a row and parity             1
+Links           ``kp_link_lram``  15 bits, a cell and parity            1
+Descriptors     ``kp_link_dram``  124 bits, as below                    4
+==============  ================  ====================================  =====
+
+A queue keeps the descriptor of its tail packet in registers. When a packet
+is committed behind it, the old tail's descriptor is written with the new
+packet's head cell into the row of the old tail's head cell, so a dequeue
+reads the descriptor and the next head in one access.
+
+=========  =====================================================
+Bits       Descriptor word field
+=========  =====================================================
+87:0       host metadata, ``host_tuser`` bits 92:5
+89:88      IP version
+94:90      L3 offset
+108:95     enqueue depth
+122:109    head cell of the next packet of the queue
+123        parity
+=========  =====================================================
+
+The enqueue depth took the word from 110 bits in three tiles to 124 bits in
+four. The netlist of ``make synth-kp1`` with the enqueue depth holds four
+tiles in each descriptor bank and 168 ``fakeram7_2048x39`` macros in all,
+eight more than before. Both builds have eight banks, so KP4 gains the same
+eight, but its netlist was not built. The figures of Results, Clock gating and
+Layout were taken before the change.
+
 Clock gating
 ============
 
