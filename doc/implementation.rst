@@ -315,12 +315,12 @@ occupancy of its queue in the cycle its header was in stage 2. The cap keeps
 every queue at 16,128 cells or fewer, so the saturation is never reached.
 
 Releases are registered on entry and applied in the next cycle, so a release
-that reaches ``kp_admit`` in cycle t is counted in ``ad_pp_occ`` from cycle
-t + 2, and a stage-2 charge in cycle t from cycle t + 1. A cell read is
-released in the cycle the buffer performs it (``bf_rd_fire``), one cycle after
-the walker issues it or later when a bank write holds it. The occupancy
-in the cycle after the one in which a first cell is read therefore includes the release of
-every cell read before it and not its own. A frame's surplus leaves
+that reaches ``kp_admit`` in cycle t is counted in ``ad_pp_occ`` from
+cycle t + 2, and a stage-2 charge in cycle t from cycle t + 1. A cell read is
+released in the cycle the buffer performs it (``bf_rd_fire``), one cycle
+after the walker issues it or later when a bank write holds it. The occupancy
+in the cycle after the one in which a first cell is read therefore includes
+the release of every cell read before it and not its own. A frame's surplus leaves
 ``kp_link`` in the cycle after its packet is resolved, together with the
 commit, and the packet's first cell is read no earlier than five cycles after
 that, so the surplus is always in the counters first. ``kp_link_chk`` asserts
