@@ -1,5 +1,5 @@
 module kp_admission_chk #(
-    parameter int DEC_W = 88,
+    parameter int DEC_W = 102,
     parameter int NUM_PORTS = 1,
     parameter int GEV_W = 5,
     parameter int GEV_OVERRUN = 4,
