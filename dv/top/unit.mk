@@ -53,9 +53,9 @@ $(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 
-# the register set, interrupts, shadowed commits alone and among admission decisions, the CE checksum and
-# error injection, on both builds
-BOTH_BUILD_TESTS := registers interrupts commit commit_meet ce_wrap ecc
+# the register set, interrupts, shadowed commits alone and among admission decisions, the CE checksum, error
+# injection and the directed telemetry cases, on both builds
+BOTH_BUILD_TESTS := registers interrupts commit commit_meet ce_wrap ecc telem
 
 TESTS += $(addprefix top_,$(BOTH_BUILD_TESTS)) $(addprefix top_kp4_,$(BOTH_BUILD_TESTS))
 
