@@ -86,7 +86,7 @@ def unmapped(num_ports):
                       base + P_PFC_RX_EN, base + P_PFC_RX_STUCK,
                       regs.PSTAT_BASE + regs.PSTAT_STRIDE * port, pfc_rx_stat(port, PFC_RX_FIRST_STAT)]
             continue
-        addrs += [base + 0x054, base + 0x058, base + 0x080, base + 0x0FC]
+        addrs += [base + 0x058, base + 0x05C, base + 0x080, base + 0x0FC]
         for prio in range(8):
             addrs.append(regs.queue_reg(port, prio, 0x1C))
         addrs += [base + 0x200, base + 0x3FC]
