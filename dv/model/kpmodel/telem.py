@@ -1,3 +1,4 @@
+import copy
 import math
 from collections import deque
 from dataclasses import dataclass, field
@@ -207,6 +208,15 @@ class DepthWindow:
         self.tail = []
         self.now = 0
 
+    def __deepcopy__(self, memo):
+        # frames are found by the identity of their outcomes, which a copy of the model replaces
+        clone = DepthWindow.__new__(DepthWindow)
+        memo[id(self)] = clone
+        for name, value in vars(self).items():
+            setattr(clone, name, copy.deepcopy(value, memo))
+        clone.frames = {id(frame.outcome): frame for frames in clone.queues.values() for frame in frames}
+        return clone
+
     def frame(self, outcome):
         return self.frames.get(id(outcome))
 
@@ -340,7 +350,7 @@ class DepthWindow:
         kept = []
         for frame in frames:
             if (frame.delivered or not frame.forwarded) and frame.gone_by(horizon):
-                del self.frames[id(frame.outcome)]
+                self.frames.pop(id(frame.outcome), None)
             else:
                 kept.append(frame)
         self.queues[queue] = kept

@@ -313,3 +313,22 @@ def test_frame_problems():
     damaged = bytearray(good[1])
     damaged[100] ^= 1
     assert sorted(frame_problems(bytes(damaged))) == ["ICRC", "UDP checksum"]
+
+
+def test_model_copy():
+    # a copy of the model finds its own copies of the frames, and the original still finds its frames
+    model = model_with_qps()
+    depths = model.telem.depths
+    first = model.receive(0, packets.with_fcs(packets.roce_sized(QPN, 1000)))
+    second = model.receive(0, packets.with_fcs(packets.roce_sized(QPN, 1000, psn=1)))
+    run(depths, first, 10, 25)
+    run(depths, second, 30, 45)
+    clone = model.copy()
+    assert depths.frame(first) is not None and clone.telem.depths.frame(first) is None
+    copied = clone.telem.depths.queues[0][0].outcome
+    assert clone.telem.depths.frame(copied).charge == 16
+    bounds = deliver(clone.telem.depths, copied, list(range(100, 116)))
+    assert pair(bounds.deq) == (0, 16)
+    deliver(clone.telem.depths, clone.telem.depths.queues[0][1].outcome, list(range(120, 136)))
+    bounds = deliver(depths, first, list(range(200, 216)))
+    assert pair(bounds.deq) == (0, 16)
