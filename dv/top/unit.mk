@@ -271,3 +271,17 @@ top_kp4_pfc_rx_random.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_pfc_rx_random.MODULE := test_top_pfc_rx_random
 top_pfc_rx_random.SEED := 11
 top_kp4_pfc_rx_random.SEED := 11
+
+# seeded random traffic of every frame kind with host stalls and TELEM writes, every trailer held to its bounds,
+# on both builds, on Verilator only because the MAC driver and the host watch step every cycle in Python
+TESTS += top_telem_random top_kp4_telem_random
+top_telem_random.TOP := kp_top
+top_telem_random.SOURCES := rtl/kp1.f
+top_telem_random.PARAMS := NUM_PORTS=1 MAC_W=512
+top_telem_random.MODULE := test_top_telem_random
+top_telem_random.SEED := 23
+top_kp4_telem_random.TOP := kp_top
+top_kp4_telem_random.SOURCES := rtl/kp4.f
+top_kp4_telem_random.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_telem_random.MODULE := test_top_telem_random
+top_kp4_telem_random.SEED := 23

@@ -1,0 +1,495 @@
+import os
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from kp4env import PortsEnv
+from kpenv import packets, regs, watchdog
+from kpmac import wire_record
+from kpmodel import telem
+
+SHARED_POOL = 14000
+FLOOR = 16
+ALPHA = 7
+# longer than a run, so that only the first CE arrival of a QP asks for a CNP
+CNP_INTERVAL = 4095
+# the sources hold while the model has more cells charged than this, far below the cap
+CHARGE_LIMIT = 12000
+
+QPNS_PLAIN = (0x000E01, 0x010E02, 0x000E03, 0x020E04)
+# received on one priority and scheduled from another
+QPNS_OVERRIDE = ((0x000E11, 6), (0x030E12, 1), (0x000E13, 4))
+UNKNOWN_QPN = 0x000E7F
+
+KINDS = (
+    ("roce", 46), ("roce_override", 12), ("udp", 10), ("raw", 8),
+    ("bad_icrc", 4), ("bad_ipcsum", 3), ("bad_length", 3), ("fcs", 3), ("oversize", 2), ("runt", 2),
+    ("unknown_qp", 3),
+)
+NON_IP = ("raw", "oversize", "runt")
+
+# stimulus cycles of each build, cut into phases
+CYCLES = {1: 120000, 4: 110000}
+PHASES = (("mixed", 35), ("fill", 35), ("quiet", 30))
+MIXED_CYCLES = (2000, 9000)
+FILL_CYCLES = (2000, 12000)
+QUIET_STALL = (100, 1500)
+TELEM_PERIOD = (200, 3000)
+
+# The host output is taken as full once complete packets of at least this many cells wait behind a stall. It
+# holds 16 cells, and a jumbo packet that the host had begun before the stall can hold up to 145 more.
+OUTPUT_FULL_CELLS = telem.HOST_STAGE_CELLS + 160
+# the block decides a frame, and rolls a failed one back, within this many cycles of its last beat
+DECISION_CYCLES = {1: 64, 4: 1024}
+# A packet counts as appended to its queue this long after the decision bound. The specification gives no
+# bound for the append, so this margin is the testbench's own.
+APPEND_MARGIN = 200
+# bounds this far apart count as a wide window in the figures
+WIDE_WINDOW = 64
+# a drain that delivers nothing for this long has lost a packet
+DRAIN_QUIET = 20000
+
+
+def mixed_ready(rng):
+    """Host stalls of a mixed phase: runs of random ready with stalls of a few hundred cycles among them."""
+    while True:
+        busy = rng.choice((0.1, 0.4, 0.7))
+        for _ in range(rng.randint(50, 1500)):
+            yield rng.random() < busy
+        for _ in range(rng.randint(0, 600)):
+            yield True
+
+
+class Sources:
+    """Random frames for every port, drawn as the driver asks for them while the phase lets the MAC send."""
+
+    def __init__(self, env, rng):
+        self.env = env
+        self.rng = rng
+        self.on = False
+        self.index = 0
+        self.psn = 0
+        self.kinds = {}
+        self.max_frame = [9216] * env.num_ports
+        self.trust_dscp = [False] * env.num_ports
+        self.names = [kind for kind, _ in KINDS]
+        self.weights = [weight for _, weight in KINDS]
+        # two priorities of each port take most of the traffic of a phase, the first more than the second, so
+        # that their queues run deep
+        self.heavy = [[0, 1] for _ in range(env.num_ports)]
+        self.heavy_share = 0.6
+        # while set, each port sends good RoCEv2 frames on its primer priority only
+        self.primer = None
+        for port in range(env.num_ports):
+            env.driver.set_source(port, self._source(port))
+            env.driver.gap[port] = self._gap
+
+    def new_phase(self, heavy_share):
+        self.heavy = [self.rng.sample(range(8), 2) for _ in range(self.env.num_ports)]
+        self.heavy_share = heavy_share
+
+    def _gap(self):
+        rng = self.rng
+        return 0 if rng.random() < 0.95 else rng.randint(1, 200)
+
+    def _source(self, port):
+        def source(_port, _cycle):
+            if not self.on or self.env.model.charged_total > CHARGE_LIMIT:
+                return None
+            return self.draw(port)
+        return source
+
+    # draws
+    def length(self, minimum, maximum):
+        """Frame length without FCS, weighted toward the ends of a cell, where the trailer changes the beats."""
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.35:
+            top = max((maximum - 60) // telem.CELL_BYTES, 0)
+            length = telem.CELL_BYTES * rng.randint(0, top) + rng.choice((60, 61, 62, 63, 64, 65))
+        elif pick < 0.45:
+            length = minimum
+        elif pick < 0.85:
+            length = rng.randint(minimum, min(1600, maximum))
+        else:
+            length = rng.randint(minimum, maximum)
+        return min(max(length, minimum), maximum)
+
+    def tags(self, least=0):
+        rng = self.rng
+        count = rng.choice((0, 0, 1, 1, 2))
+        count = max(count, least)
+        tpids = (packets.TPID_STAG, packets.TPID_CTAG) if count == 2 else (packets.TPID_CTAG,)
+        return [(tpids[i], rng.randint(0, 7), rng.randint(1, 4000)) for i in range(count)]
+
+    def roce(self, port, qpn, **extra):
+        """A RoCEv2 frame whose outer PCP, or DSCP on a port that trusts it, picks its received priority."""
+        rng = self.rng
+        if self.primer is not None:
+            prio = self.primer[port]
+        else:
+            draw = rng.random()
+            prio = self.heavy[port][0 if draw < 0.7 * self.heavy_share else 1] if draw < self.heavy_share else \
+                rng.randrange(8)
+        trust = self.trust_dscp[port]
+        tags = self.tags(least=0 if trust or prio == 0 else 1)
+        dscp = 8 * prio + rng.randrange(8) if trust else rng.randrange(64)
+        if tags:
+            tpid, _, vid = tags[0]
+            tags[0] = (tpid, prio if not trust else rng.randint(0, 7), vid)
+        ipv = rng.choice((4, 6))
+        ecn = 3 if rng.random() < 0.1 else 0
+        minimum = len(packets.roce(qpn, ipv=ipv, tags=tags))
+        length = self.length(max(minimum, 60), self.max_frame[port] - 4)
+        self.psn += 1
+        return packets.roce_sized(qpn, length, psn=self.psn, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp, **extra)
+
+    def draw(self, port):
+        rng = self.rng
+        kind = "roce" if self.primer is not None else rng.choices(self.names, self.weights)[0]
+        self.kinds[kind] = self.kinds.get(kind, 0) + 1
+        self.index += 1
+        fcs_error = False
+        max_frame = self.max_frame[port]
+        if kind == "roce":
+            frame = self.roce(port, rng.choice(QPNS_PLAIN))
+        elif kind == "roce_override":
+            frame = self.roce(port, rng.choice(QPNS_OVERRIDE)[0])
+        elif kind == "unknown_qp":
+            frame = self.roce(port, UNKNOWN_QPN)
+        elif kind == "bad_icrc":
+            frame = self.roce(port, rng.choice(QPNS_PLAIN), bad_icrc=True)
+        elif kind == "fcs":
+            frame = self.roce(port, rng.choice(QPNS_PLAIN))
+            fcs_error = True
+        elif kind == "udp":
+            tags = self.tags()
+            ipv = rng.choice((4, 6))
+            minimum = max(len(packets.udp_ip(ipv=ipv, tags=tags)), 60)
+            frame = packets.udp_sized(self.length(minimum, max_frame - 4), ipv=ipv, tags=tags, seed=self.index)
+        elif kind == "bad_ipcsum":
+            tags = self.tags()
+            minimum = max(len(packets.udp_ip(tags=tags)), 60)
+            frame = packets.udp_sized(self.length(minimum, max_frame - 4), tags=tags, seed=self.index)
+            frame = packets.corrupt_ipv4_checksum(frame, 14 + 4 * len(tags))
+        elif kind == "bad_length":
+            tags = self.tags()
+            minimum = max(len(packets.udp_ip(tags=tags)), 60) + 12
+            frame = packets.udp_sized(self.length(minimum, max_frame - 4), tags=tags, seed=self.index)
+            frame = packets.set_ip_length(frame, 14 + 4 * len(tags), rng.choice((-8, -4, -1, 1, 4)))
+        elif kind == "oversize":
+            length = rng.randint(max_frame - 3, min(max_frame + 300, 16316))
+            frame = packets.raw_l2(length, tags=self.tags(), seed=self.index)
+        elif kind == "runt":
+            frame = packets.raw_l2(rng.randint(14, 59), seed=self.index)
+        else:
+            frame = packets.raw_l2(self.length(60, max_frame - 4), tags=self.tags(), seed=self.index)
+        record = wire_record(packets.with_fcs(frame), port, fcs_error=fcs_error)
+        record.kind = kind
+        return record
+
+
+class TelemEnv(PortsEnv):
+    """Both builds with a hook on every frame the model decides and a count of the packets the enable rule
+    leaves open."""
+
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.received_listeners = []
+        self.either = 0
+        self.plain = 0
+        # a drain with arrivals stopped: the cycle after which a packet's first offer gives an exact dequeue
+        # depth, and the accounting queues whose waiting packets were in one scheduling queue
+        self.drain_exact_after = None
+        self.drain_queues = set()
+        self.deq_marks = 0
+
+    def _model_receive(self, record):
+        super()._model_receive(record)
+        record.outcome.record = record
+        for listener in self.received_listeners:
+            listener(record)
+
+    def _telem_packet(self, offers, meta, data, expected):
+        after = self.drain_exact_after
+        if offers and after is not None and offers[0] > after and (meta.port, meta.aprio) in self.drain_queues:
+            expected.exact.add("deq")
+            self.deq_marks += 1
+        if offers and len(self.model.telem.enable.allowed(meta.port, offers[0])) > 1:
+            self.either += 1
+        if not meta.telem:
+            self.plain += 1
+        super()._telem_packet(offers, meta, data, expected)
+
+
+class RandomTelem:
+    """One seeded run: phases of mixed traffic, host stalls that fill the queues, and quiet drains."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.seed = cocotb.RANDOM_SEED
+        self.rng = random.Random(self.seed)
+        self.env = TelemEnv(dut, self.seed)
+        env = self.env
+        self.num_ports = env.num_ports
+        self.sources = Sources(env, random.Random(self.seed + 1))
+        self.phase = "quiet"
+        self.host_stall = True
+        self.phase_counts = {name: 0 for name, _ in PHASES}
+        self.telem_writes = 0
+        self.stop = None
+        self.append_cycles = DECISION_CYCLES[self.num_ports] + APPEND_MARGIN
+        # accounting queues whose frames get an exact enqueue depth in the present fill phase
+        self.exact_queues = set()
+        self.exact_marks = {"enq": 0, "queues left": 0}
+        env.received_listeners.append(self._received)
+        env.host.set_pause_generator(self._host_ready(random.Random(self.seed + 2)))
+
+    def _host_ready(self, rng):
+        mixed = mixed_ready(rng)
+        while True:
+            if self.phase == "mixed":
+                yield next(mixed)
+            else:
+                yield self.host_stall
+
+    # exact depths
+    def _received(self, record):
+        """A frame of a queue that had no cell when the stalled host output filled keeps the enqueue depth exact
+        while every frame of the queue is a forwarded IP frame charged the cells it is stored in."""
+        outcome = record.outcome
+        if not self.exact_queues or outcome.meta is None or not outcome.admitted:
+            return
+        meta = outcome.meta
+        queue = 8 * meta.port + meta.aprio
+        if queue not in self.exact_queues:
+            return
+        if outcome.forwarded and record.kind not in NON_IP and meta.cells == outcome.cells_used:
+            outcome.exact.add("enq")
+            self.exact_marks["enq"] += 1
+        else:
+            self.exact_queues.discard(queue)
+            self.exact_marks["queues left"] += 1
+
+    def empty_queues(self):
+        """Accounting queues with no cell in the model and no failed frame whose charge may still be held."""
+        env = self.env
+        depths = env.model.telem.depths
+        now = env.edge_index()
+        empty = set()
+        for queue, counts in enumerate(env.model.queues):
+            if counts.occupancy:
+                continue
+            held = [frame for frame in depths.queues.get(queue, ()) if not frame.forwarded and
+                    frame.rollback.latest > now]
+            if not held:
+                empty.add(queue)
+        return empty
+
+    def output_full(self):
+        """Complete packets behind the stalled host output hold enough cells to fill it."""
+        env = self.env
+        now = env.edge_index()
+        waiting = 0
+        for queue in env.expected.values():
+            for outcome in queue:
+                record = outcome.record
+                if record.end_cycle is not None and record.end_cycle + self.append_cycles <= now:
+                    waiting += outcome.cells_used
+        return waiting >= OUTPUT_FULL_CELLS
+
+    # phases
+    async def configure(self):
+        env = self.env
+        rng = self.rng
+        sources = self.sources
+        strict = rng.choice((0, 0x80, 0xC0, rng.randint(0, 255)))
+        await env.bring_up(ports=0, shared_pool=SHARED_POOL, alpha=ALPHA, floor=FLOOR,
+                           global_regs={regs.CNP_INTERVAL: CNP_INTERVAL, regs.STRICT_MASK: strict})
+        for prio in range(8):
+            await env.write(regs.DRR_QUANTUM + 4 * prio, rng.choice((256, 1024, 2048, 9216)))
+        default_prio = []
+        for port in range(self.num_ports):
+            sources.trust_dscp[port] = rng.random() < 0.4
+            sources.max_frame[port] = rng.choice((1522, 2048, 4096, 9216, 9216))
+            default_prio.append(rng.randrange(8))
+            await env.write(regs.port_reg(port, regs.P_CFG), int(sources.trust_dscp[port]) | (default_prio[-1] << 1))
+            await env.write(regs.port_reg(port, regs.P_MAX_FRAME), sources.max_frame[port])
+            await env.telem_enable(port, 1)
+        for qpn in QPNS_PLAIN:
+            await env.qp_install(qpn)
+        for qpn, prio in QPNS_OVERRIDE:
+            await env.qp_install(qpn, ovr_en=True, ovr_prio=prio)
+        await env.enable_ports((1 << self.num_ports) - 1)
+        env.log.info("STRICT_MASK 0x%02x; by port TRUST_DSCP %s, DEFAULT_PRIO %s, MAX_FRAME %s", strict,
+                     sources.trust_dscp, default_prio, sources.max_frame)
+
+    async def wait_quiet_mac(self):
+        self.sources.on = False
+        while self.env.driver.busy():
+            await RisingEdge(self.dut.clk)
+
+    async def fill(self, cycles):
+        """Host stalled while frames arrive; once the output is full, the queues still empty get exact enqueue
+        depths until a frame breaks the rule."""
+        env = self.env
+        rng = self.rng
+        clk = self.dut.clk
+        self.host_stall = True
+        start = env.edge_index()
+        self.sources.primer = [rng.choice([prio for prio in range(8) if prio not in heavy])
+                               for heavy in self.sources.heavy]
+        self.sources.on = True
+        while not self.output_full() and env.edge_index() - start < cycles:
+            await ClockCycles(clk, 16)
+        self.sources.primer = None
+        if self.output_full():
+            self.exact_queues = self.empty_queues()
+        await ClockCycles(clk, max(cycles - (env.edge_index() - start), 0))
+
+        # every frame is decided before the host reads again
+        await self.wait_quiet_mac()
+        await ClockCycles(clk, self.append_cycles)
+        self.exact_queues = set()
+
+    async def quiet(self):
+        """The MAC stops with the host stalled, then the host drains the buffer. Once the last frame is decided
+        and 24 more host beats are taken, every packet whose accounting queue waited in one scheduling queue
+        has an exact dequeue depth."""
+        env = self.env
+        clk = self.dut.clk
+        self.host_stall = True
+        await self.wait_quiet_mac()
+        last = max((record.end_cycle for port in env.driver.ports for record in port.sent[-1:]
+                    if record.end_cycle is not None), default=env.edge_index())
+        settled = last + DECISION_CYCLES[self.num_ports] + 1
+        scheduled = {}
+        for queue in env.expected.values():
+            for outcome in queue:
+                key = (outcome.meta.port, outcome.meta.aprio)
+                scheduled.setdefault(key, set()).add(outcome.meta.qprio)
+        env.drain_queues = {key for key, prios in scheduled.items() if len(prios) == 1}
+        await ClockCycles(clk, max(settled - env.edge_index(), 0) + self.rng.randint(*QUIET_STALL))
+        self.host_stall = False
+        env.drain_exact_after = await self.host_beat_from(settled, telem.ENABLE_SETTLE_BEATS)
+        await self.drain_host()
+        env.drain_exact_after = None
+        env.drain_queues = set()
+
+    async def host_beat_from(self, start, count):
+        """Cycle in which the host takes its count-th beat from cycle start on, or None when the buffer empties
+        first."""
+        env = self.env
+        dut = self.dut
+        taken = 0
+        idle = 0
+        while env.pending() and idle < DRAIN_QUIET:
+            await RisingEdge(dut.clk)
+            idle += 1
+            if env.edge_index() >= start and int(dut.host_tvalid.value) and int(dut.host_tready.value):
+                idle = 0
+                taken += 1
+                if taken == count:
+                    return env.edge_index()
+        return None
+
+    async def drain_host(self):
+        env = self.env
+        seen = env.received
+        since = env.edge_index()
+        while env.pending():
+            await ClockCycles(self.dut.clk, 16)
+            if env.received != seen:
+                seen = env.received
+                since = env.edge_index()
+            elif env.edge_index() - since > DRAIN_QUIET:
+                env.error(f"{env.pending()} packets still expected after {DRAIN_QUIET} cycles without a delivery "
+                          f"in a drain")
+                return
+
+    async def phases(self):
+        env = self.env
+        rng = self.rng
+        while env.edge_index() < self.stop:
+            phase = rng.choices([name for name, _ in PHASES], [weight for _, weight in PHASES])[0]
+            self.phase_counts[phase] += 1
+            self.sources.new_phase(0.85 if phase == "fill" else 0.6)
+            if phase == "quiet":
+                self.phase = "quiet"
+                await self.quiet()
+            elif phase == "fill":
+                self.phase = "fill"
+                await self.fill(rng.randint(*FILL_CYCLES))
+            else:
+                self.phase = "mixed"
+                self.sources.on = True
+                await ClockCycles(self.dut.clk, rng.randint(*MIXED_CYCLES))
+        self.phase = "quiet"
+        await self.quiet()
+
+    async def write_enables(self):
+        env = self.env
+        rng = self.rng
+        while env.edge_index() < self.stop:
+            await ClockCycles(self.dut.clk, rng.randint(*TELEM_PERIOD))
+            await env.telem_enable(rng.randrange(self.num_ports), 1 if rng.random() < 0.75 else 0)
+            self.telem_writes += 1
+
+    # figures
+    def stimulus_figures(self):
+        env = self.env
+        stamps = env.stamps
+        lengths = [stamp.meta.length for stamp in stamps]
+        return {
+            "packets": env.received,
+            "stamped": len(stamps),
+            "plain": env.plain,
+            "either by the enable rule": env.either,
+            "TELEM writes": self.telem_writes,
+            "trailer over two beats": sum(1 for length in lengths if length % 64 in (61, 62, 63)),
+            "extra beat": sum(1 for length in lengths if length % 64 in (61, 62, 63, 0)),
+            "one beat of 64 bytes": sum(1 for length in lengths if length == 60),
+            "non-IP stamped": sum(1 for stamp in stamps if stamp.outcome.record.kind in NON_IP),
+            "override stamped": sum(1 for stamp in stamps if stamp.meta.qprio != stamp.meta.aprio),
+            "wide ENQ windows": sum(1 for stamp in stamps if stamp.bounds.enq.high - stamp.bounds.enq.low >=
+                                    WIDE_WINDOW),
+            "wide DEQ windows": sum(1 for stamp in stamps if stamp.bounds.deq.high - stamp.bounds.deq.low >=
+                                    WIDE_WINDOW),
+            "ENQ exact": sum(1 for stamp in stamps if stamp.enq_exact is not None),
+            "ENQ exact above 0": sum(1 for stamp in stamps if stamp.enq_exact),
+            "DEQ exact": sum(1 for stamp in stamps if stamp.deq_exact is not None),
+            "largest ENQ_DEPTH": max((stamp.enq for stamp in stamps), default=0),
+            "largest DEQ_DEPTH": max((stamp.deq for stamp in stamps), default=0),
+            "DEQ exact above 0": sum(1 for stamp in stamps if stamp.deq_exact),
+            "exact marks": dict(self.exact_marks, deq=env.deq_marks),
+            "phases": self.phase_counts,
+            "frames by kind": dict(sorted(self.sources.kinds.items())),
+        }
+
+    async def run(self):
+        env = self.env
+        cycles = CYCLES[self.num_ports]
+        env.log.info("seed %d (COCOTB_RANDOM_SEED %s), %d cycles of stimulus on %d ports", self.seed,
+                     os.environ.get("COCOTB_RANDOM_SEED", "unset"), cycles, self.num_ports)
+        await self.configure()
+        self.stop = env.edge_index() + cycles
+        writes = cocotb.start_soon(self.write_enables())
+        await self.phases()
+        await writes
+        try:
+            await env.finish_ports(qpns=QPNS_PLAIN + tuple(qpn for qpn, _ in QPNS_OVERRIDE))
+        finally:
+            figures = self.stimulus_figures()
+            env.log.info("stimulus: %s", figures)
+        for name in ("stamped", "plain", "either by the enable rule", "ENQ exact above 0", "DEQ exact above 0"):
+            if not figures[name]:
+                env.error(f"the run gave no packet of the kind '{name}'")
+        env.check()
+
+
+@cocotb.test()
+async def telem_random(dut):
+    """Random frames of every kind on every port, host stalls and TELEM writes, every trailer checked."""
+    test = RandomTelem(dut)
+    await watchdog(test.run(), CYCLES[test.num_ports] + 150000)
