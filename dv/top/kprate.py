@@ -162,6 +162,9 @@ class RateEnv(DrivenEnv):
         self.lost = []
         self.max_backlog = 0
         self.delivered_by_port = [0] * num_ports
+        self.frame_bytes = 0
+        self.beats = 0
+        self.plain_beats = 0
 
     # scoreboard
     def _host_packet(self, frame):
@@ -170,10 +173,14 @@ class RateEnv(DrivenEnv):
         first = frame.tuser[0]
         last = frame.tuser[lanes - HOST_BYTES]
         meta = Meta.unpack(first, last)
+        self.frame_bytes += meta.length + 4
+        self.beats += lanes // HOST_BYTES
+        self.plain_beats += -(-meta.length // HOST_BYTES)
+        body = data[:meta.length] if meta.telem else data
         queue = self.expected.get((meta.port, meta.qprio))
         if queue:
             match = next((position for position, outcome in enumerate(queue)
-                          if outcome.data == data and outcome.meta == meta), None)
+                          if outcome.data == body and outcome.meta == meta), None)
             for _ in range(match or 0):
                 self._lose(queue.popleft())
             self.delivered_by_port[meta.port] += 1
@@ -182,6 +189,7 @@ class RateEnv(DrivenEnv):
     def _lose(self, outcome):
         self.lost.append(outcome)
         self.model.undo_admission(outcome)
+        self.model.telem.depths.withdrawn(outcome)
 
     def _model_receive(self, record):
         super()._model_receive(record)
@@ -205,7 +213,7 @@ class RateEnv(DrivenEnv):
     def offered(self):
         return [record for feed in self.feeds for record in feed.records]
 
-    async def bring_up_rate(self, shared_pool=14000, floor=32, alpha=3):
+    async def bring_up_rate(self, shared_pool=14000, floor=32, alpha=3, telem=False):
         await self.reset()
         await self.wait_init()
         await self.write(regs.SHARED_POOL, shared_pool)
@@ -216,6 +224,9 @@ class RateEnv(DrivenEnv):
         await self.write(regs.COMMIT, 1)
         for qpn in QPNS:
             await self.qp_install(qpn)
+        if telem:
+            for port in range(self.num_ports):
+                await self.telem_enable(port, 1)
         await self.enable_ports((1 << self.num_ports) - 1)
 
     async def settle(self, quiet_cycles=4000):
@@ -256,7 +267,8 @@ class RateEnv(DrivenEnv):
             start = min(start for start in self.driver.wire_start if start is not None)
             wire_cycles = float(max(free for free in self.driver.wire_free if free is not None) - start)
         host_cycles = (self.last_host_cycle or 0) - (self.first_host_cycle or 0) + 1
-        delivered_bytes = self.host_bytes + 4 * self.received
+        # frame bytes with FCS, whether the FCS bytes were left out or carried a trailer
+        delivered_bytes = self.frame_bytes
         return {
             "frames": len(records),
             "delivered": self.received,
@@ -268,6 +280,9 @@ class RateEnv(DrivenEnv):
             "offered_gbps": offered_bytes * 8 / (wire_cycles * CLK_NS),
             "delivered_gbps": delivered_bytes * 8 / (host_cycles * CLK_NS),
             "max_backlog": self.max_backlog,
+            "host_beats": self.beats,
+            "plain_beats": self.plain_beats,
+            "stamped": len(self.stamps),
         }
 
     def lost_summary(self):
@@ -451,14 +466,21 @@ class HeldCredits:
             self.worst = self.edges - last
 
 
-async def run_rate(dut, title, plans, num_ports, mac_w, wire_rate, seed, strict, max_cycles):
+async def run_rate(dut, title, plans, num_ports, mac_w, wire_rate, seed, strict, max_cycles, telem=False):
+    """With telem, TELEM.EN is set on every port before the traffic, and every packet must carry a trailer."""
     env = RateEnv(dut, seed, num_ports, mac_w, wire_rate)
 
     async def body():
-        await env.bring_up_rate()
+        await env.bring_up_rate(telem=telem)
         env.load(plans, seed)
         figures = await env.finish_rate(strict)
         env.report(title, figures)
+        if telem:
+            env.log.info("%s: %d of %d packets stamped, %d host beats, %d without the trailers", title,
+                         figures["stamped"], figures["delivered"], figures["host_beats"], figures["plain_beats"])
+            if figures["stamped"] != figures["delivered"]:
+                env.error(f"{figures['stamped']} of {figures['delivered']} packets carry a trailer with TELEM.EN "
+                          f"set on every port")
         if strict:
             env.check_rate(figures)
         env.check()

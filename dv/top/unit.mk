@@ -96,6 +96,22 @@ $(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_
 $(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_RATE_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
 
+# the length sweeps again with TELEM.EN set on every port, each the second case of its sweep's module, which the
+# sweep without trailers leaves out
+TESTS += top_rate_sweep_telem top_kp4_rate_sweep_telem
+top_rate_sweep_telem.TOP := kp_top
+top_rate_sweep_telem.SOURCES := rtl/kp1.f
+top_rate_sweep_telem.PARAMS := NUM_PORTS=1 MAC_W=512
+top_rate_sweep_telem.MODULE := test_top_rate_sweep
+top_kp4_rate_sweep_telem.TOP := kp_top
+top_kp4_rate_sweep_telem.SOURCES := rtl/kp4.f
+top_kp4_rate_sweep_telem.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_rate_sweep_telem.MODULE := test_top_kp4_rate_sweep
+top_rate_sweep.FILTER.verilator := [.]length_sweep\b
+top_kp4_rate_sweep.FILTER.verilator := [.]length_sweep\b
+top_rate_sweep_telem.FILTER.verilator := [.]length_sweep_telem\b
+top_kp4_rate_sweep_telem.FILTER.verilator := [.]length_sweep_telem\b
+
 # above line rate on four ports, on Verilator only for the same reason; the ingress accumulator
 # fills, so its overflow checker is turned off
 TESTS += top_kp4_rate_overload
