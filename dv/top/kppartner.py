@@ -755,7 +755,8 @@ def mixed_stalls(rng, busy, run, stall):
 
 
 async def bring_up(env, ports, shared_pool, floor, xoff, xon, alpha, max_frame, headroom, refresh, pause_quanta,
-                   quanta=None, strict=0, watchdog_time=0, int_enable=1 << regs.INT_LOSSLESS_DROP, floors=None):
+                   quanta=None, strict=0, watchdog_time=0, int_enable=1 << regs.INT_LOSSLESS_DROP, floors=None,
+                   telem=False):
     await env.reset()
     await env.wait_init()
     await env.write(regs.SHARED_POOL, shared_pool)
@@ -783,6 +784,9 @@ async def bring_up(env, ports, shared_pool, floor, xoff, xon, alpha, max_frame, 
     await env.qp_install(QP_PLAIN)
     await env.qp_install(QP_OVERRIDE, ovr_en=True, ovr_prio=OVERRIDE_PRIO)
     await env.qp_install(QP_FOUR)
+    if telem:
+        for port in range(env.num_ports):
+            await env.telem_enable(port, 1)
     await env.enable_ports((1 << env.num_ports) - 1)
 
 
@@ -811,6 +815,13 @@ async def zero_loss(env, traffic, ports, minimum, traffic_cycles, stalls, lossy_
     env.host.pause = False
     await env.pending_partner()
     await env.drain_driven(quiet_cycles=20000)
+
+
+def check_stamped(env):
+    """With TELEM.EN set on every port before the traffic, every packet carries a trailer."""
+    env.log.info("%d of %d packets stamped", len(env.stamps), env.received)
+    if len(env.stamps) != env.received:
+        env.error(f"{len(env.stamps)} of {env.received} packets carry a trailer with TELEM.EN set on every port")
 
 
 async def finish_lossless(env, minimum=None, ports=None, qpns=QPNS, paused=True, allowed=(), crossed=True):

@@ -4,8 +4,8 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from kpenv import watchdog
-from kppartner import (QP_OVERRIDE, OVERRIDE_PRIO, PartnerEnv, Traffic, bring_up, finish_lossless, mixed_stalls,
-                       zero_loss)
+from kppartner import (QP_OVERRIDE, OVERRIDE_PRIO, PartnerEnv, Traffic, bring_up, check_stamped, finish_lossless,
+                       mixed_stalls, zero_loss)
 from pfccases import crossing_at_refresh
 
 NUM_CELLS_USABLE = 16384 - 256
@@ -47,15 +47,17 @@ async def setup(env, headroom, **extra):
 
 
 async def zero_loss_case(dut, seed, response, minimum, traffic_cycles, bound, busy=0.6, run=(300, 3000),
-                         stall=(1500, 3000)):
+                         stall=(1500, 3000), telem=False):
     env, headroom = make_env(dut, seed, response)
     rng = random.Random(seed)
     traffic = Traffic(rng, MAX_FRAME)
 
     async def body():
-        await setup(env, headroom)
+        await setup(env, headroom, telem=telem)
         stalls = mixed_stalls(rng, busy, run, stall)
         await zero_loss(env, traffic, (0,), minimum, traffic_cycles, stalls)
+        if telem:
+            check_stamped(env)
         await finish_lossless(env, minimum)
 
     await watchdog(body(), bound)
@@ -135,3 +137,9 @@ async def host_stage_read_ahead(dut):
         await finish_lossless(env, paused=False, crossed=False)
 
     await watchdog(body(), 60000)
+
+
+@cocotb.test()
+async def lossless_partner_zero_loss_telem(dut):
+    """The zero-loss case with the same traffic and TELEM.EN set, so that every packet carries a trailer."""
+    await zero_loss_case(dut, 501, RESPONSE_SHORTEST, MIN_CROSSINGS, 120000, 200000, telem=True)

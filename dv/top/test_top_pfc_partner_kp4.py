@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from kpenv import watchdog
-from kppartner import PartnerEnv, Traffic, bring_up, finish_lossless, mixed_stalls, zero_loss
+from kppartner import PartnerEnv, Traffic, bring_up, check_stamped, finish_lossless, mixed_stalls, zero_loss
 
 PORTS = 4
 NUM_CELLS_USABLE = 16384 - 256
@@ -43,15 +43,17 @@ async def setup(env, headroom, ports=tuple(range(PORTS)), **extra):
 
 
 async def zero_loss_case(dut, seed, response, minimum, traffic_cycles, bound, busy=0.6, run=(300, 3000),
-                         stall=(3000, 6000)):
+                         stall=(3000, 6000), telem=False):
     env, headroom = make_env(dut, seed, response)
     rng = random.Random(seed)
     traffic = Traffic(rng, MAX_FRAME)
 
     async def body():
-        await setup(env, headroom)
+        await setup(env, headroom, telem=telem)
         stalls = mixed_stalls(rng, busy, run, stall)
         await zero_loss(env, traffic, tuple(range(PORTS)), minimum, traffic_cycles, stalls, lossy_share=0.15)
+        if telem:
+            check_stamped(env)
         await finish_lossless(env, minimum)
 
     await watchdog(body(), bound)
@@ -61,3 +63,9 @@ async def zero_loss_case(dut, seed, response, minimum, traffic_cycles, bound, bu
 async def lossless_partner_zero_loss(dut):
     """Four partners at 25 Gb/s, shortest response, random host stalls, lossless 3 and 4 on every port."""
     await zero_loss_case(dut, 701, RESPONSE_SHORTEST, MIN_CROSSINGS, 100000, 150000, busy=0.3)
+
+
+@cocotb.test()
+async def lossless_partner_zero_loss_telem(dut):
+    """The four-port zero-loss case with the same traffic and TELEM.EN set on every port."""
+    await zero_loss_case(dut, 701, RESPONSE_SHORTEST, MIN_CROSSINGS, 100000, 150000, busy=0.3, telem=True)

@@ -32,6 +32,22 @@ $(foreach test,$(PFC_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
 $(foreach test,$(PFC_KP4_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(PFC_KP4_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 
+# the zero-loss partner cases again with TELEM.EN set on every port, each a case of its module that the
+# declarations above leave out
+TESTS += top_pfc_partner_telem top_pfc_partner_kp4_telem
+top_pfc_partner_telem.TOP := kp_top
+top_pfc_partner_telem.SOURCES := rtl/kp1.f
+top_pfc_partner_telem.PARAMS := NUM_PORTS=1 MAC_W=512
+top_pfc_partner_telem.MODULE := test_top_pfc_partner
+top_pfc_partner_kp4_telem.TOP := kp_top
+top_pfc_partner_kp4_telem.SOURCES := rtl/kp4.f
+top_pfc_partner_kp4_telem.PARAMS := NUM_PORTS=4 MAC_W=128
+top_pfc_partner_kp4_telem.MODULE := test_top_pfc_partner_kp4
+top_pfc_partner.FILTER.verilator := ^(?!.*[.]lossless_partner_zero_loss_telem\b)
+top_pfc_partner_kp4.FILTER.verilator := ^(?!.*[.]lossless_partner_zero_loss_telem\b)
+top_pfc_partner_telem.FILTER.verilator := [.]lossless_partner_zero_loss_telem\b
+top_pfc_partner_kp4_telem.FILTER.verilator := [.]lossless_partner_zero_loss_telem\b
+
 # a frame decided at each cycle around a lossless queue's exit from XOFF, on both builds, on Verilator only
 TESTS += top_pfc_toggle top_pfc_toggle_kp4
 top_pfc_toggle.TOP := kp_top
