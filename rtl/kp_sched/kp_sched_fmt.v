@@ -184,9 +184,9 @@ module kp_sched_fmt (
   end
 
   // trailer in place of the fcs
-  // The held beat takes the trailer bytes that end at its byte count when it
-  // is the last beat, and the first 4 - b of them when the cell behind it is
-  // a last cell of b < 4 bytes, so the trailer end is counted from this beat.
+  // A last beat holds the trailer up to its byte count. When the last cell
+  // holds b < 4 bytes, the beat ahead of it takes the first 4 - b trailer
+  // bytes, and the trailer end is then counted as 64 + b from its start.
   wire [KP_TT_W-1:0] sc_tt_word;
   wire sc_tt_split = bf_out_valid && sc_in_last && !sc_in_first && (sc_in_bytes < FCS_BYTES_W) && sc_pkt_telem_q;
   wire sc_tt_here = sc_hold_last_s1 && sc_pkt_telem_q;
