@@ -327,6 +327,73 @@ that, so the surplus is always in the counters first. ``kp_link_chk`` asserts
 this for every packet, and the link unit tests measured the five cycles with
 the scheduler picking each packet as soon as its queue shows it.
 
+Telemetry trailer
+=================
+
+The dequeue depth (Interface specification, Queue-depth telemetry) is formed
+by ``kp_sched_depth``, which the top places beside the scheduler. A read that
+the walker issues can wait in the banks while a write takes its bank, so the
+unit keeps a copy of the request that the banks hold, with its first flag and
+the packet's stored cells, ``(F + 67) >> 6``. The cycle in which the banks
+perform a first cell read (``bf_rd_fire``) is called R below. Stage 1
+registers the accounting queue from the release tag (port and received
+priority) and the ``TELEM.EN`` bit of the port. Stage 2 selects that queue's
+count from ``ad_pp_occ`` by the registered index in cycle R + 1, which is the
+count with every earlier read released and the packet's own first read not
+yet released (Admission pipeline). The scheduler's one-hot pick takes no part
+in it. Stage 3 subtracts the stored cells, floors the result at 0 and
+saturates it at 16,383, and writes it with the enable into a four-entry queue
+in ``kp_sched_fmt``.
+
+=============  =========  ===================================  ====================
+Stage          Cycle      Registers                            Clock gate opens on
+=============  =========  ===================================  ====================
+request copy   issue      first flag, stored cells (9 bits)    a read issued
+1              R + 1      queue, enable, stored cells          a first cell read
+2              R + 2      count (15 bits), enable, cells       stage 1 valid
+queue entry    R + 3      enable, depth (14 bits)              its entry written
+=============  =========  ===================================  ====================
+
+The banks deliver a cell three cycles after its read, so a packet's entry is
+first in the queue in the cycle its first cell reaches the formatter, and the
+formatter takes it with that cell. The queue never holds more than one entry
+at the top. Its depth covers the unit tests, whose buffer stand-in sends the
+entry up to two cycles ahead of the cell. The formatter's checker asserts that
+every first cell finds its entry and that no entry is written into a full
+queue.
+
+The formatter keeps the enable and both depths of the packet whose cells it
+passes, in registers loaded with the first cell. The depth registers are
+clocked only for a stamped packet. The trailer is put in place on the way out
+of the held beat, after SECDED correction and the CE rewrite. A last beat ends
+the trailer at its byte count. When the last cell holds 1 to 3 bytes, the beat
+ahead of it takes the first 4 - b trailer bytes, and a last cell of 4 bytes is
+a beat of its own instead of ending the beat ahead of it. ``host_tuser`` bit 93
+is set on the first beat from the same enable. Without the enable the held
+beat, its byte count and the dropped FCS-only cell are those of release 1.1.
+
+The trailer adds 150 registers to KP1 and 155 to KP4, counted by instance name
+in the netlists of ``make synth-kp1`` and ``make synth-kp4``. All of them are
+behind ten new clock gates except the nine pointer, count and flag bits of the
+entry queue, which ``kp_fifo`` clocks freely. In the same runs, with wire loads
+by fan-out, the worst path into the telemetry registers leaves the following
+slack.
+
+==================================================  ========  ========
+Endpoint                                            KP1 (ps)  KP4 (ps)
+==================================================  ========  ========
+stage 2 count, through the queue select             2,516     2,317
+queue entry, through the subtraction                1,726     1,892
+output buffer data, through the trailer bytes       1,341     1,349
+clock gate of the request copy                      1,569     1,634
+==================================================  ========  ========
+
+The builds met the clock in those runs by a layout estimate of 138 ps (KP1)
+and 87 ps (KP4) and by 85 ps and 240 ps with fan-out wire loads, on paths
+outside the telemetry logic. The clock-gate tables of the power tests were not
+regenerated on this RTL, so the gated share with the trailer on is not
+measured here.
+
 Link memories
 =============
 
