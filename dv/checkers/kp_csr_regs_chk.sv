@@ -26,7 +26,8 @@ module kp_csr_regs_chk #(
     input logic [NUM_PORTS*17-1:0] cs_pfc_rx_rate,
     input logic [NUM_PORTS*16-1:0] cs_pfc_rx_limit,
     input logic [NUM_PORTS*48-1:0] cs_mac_addr,
-    input logic [   NUM_PORTS-1:0] cs_mac_set
+    input logic [   NUM_PORTS-1:0] cs_mac_set,
+    input logic [   NUM_PORTS-1:0] cs_telem_en
 );
 
   // the qp request is a valid held until ready, with its fields stable
@@ -99,6 +100,8 @@ module kp_csr_regs_chk #(
       cs_pfc_rx_rate
   ) && $stable(
       cs_pfc_rx_limit
+  ) && $stable(
+      cs_telem_en
   ));
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -163,5 +166,6 @@ bind kp_csr_regs kp_csr_regs_chk #(
     .cs_pfc_rx_rate(cs_pfc_rx_rate),
     .cs_pfc_rx_limit(cs_pfc_rx_limit),
     .cs_mac_addr(cs_mac_addr),
-    .cs_mac_set(cs_mac_set)
+    .cs_mac_set(cs_mac_set),
+    .cs_telem_en(cs_telem_en)
 );

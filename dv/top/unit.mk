@@ -32,6 +32,22 @@ $(foreach test,$(PFC_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=1 MAC_W=512))
 $(foreach test,$(PFC_KP4_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(PFC_KP4_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 
+# the zero-loss partner cases again with TELEM.EN set on every port, each a case of its module that the
+# declarations above leave out
+TESTS += top_pfc_partner_telem top_pfc_partner_kp4_telem
+top_pfc_partner_telem.TOP := kp_top
+top_pfc_partner_telem.SOURCES := rtl/kp1.f
+top_pfc_partner_telem.PARAMS := NUM_PORTS=1 MAC_W=512
+top_pfc_partner_telem.MODULE := test_top_pfc_partner
+top_pfc_partner_kp4_telem.TOP := kp_top
+top_pfc_partner_kp4_telem.SOURCES := rtl/kp4.f
+top_pfc_partner_kp4_telem.PARAMS := NUM_PORTS=4 MAC_W=128
+top_pfc_partner_kp4_telem.MODULE := test_top_pfc_partner_kp4
+top_pfc_partner.FILTER.verilator := ^(?!.*[.]lossless_partner_zero_loss_telem\b)
+top_pfc_partner_kp4.FILTER.verilator := ^(?!.*[.]lossless_partner_zero_loss_telem\b)
+top_pfc_partner_telem.FILTER.verilator := [.]lossless_partner_zero_loss_telem\b
+top_pfc_partner_kp4_telem.FILTER.verilator := [.]lossless_partner_zero_loss_telem\b
+
 # a frame decided at each cycle around a lossless queue's exit from XOFF, on both builds, on Verilator only
 TESTS += top_pfc_toggle top_pfc_toggle_kp4
 top_pfc_toggle.TOP := kp_top
@@ -53,9 +69,9 @@ $(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).SOURCES := rtl/kp4.f))
 $(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(KP4_PORT_TESTS),$(eval top_$(test).MODULE := test_top_$(test)))
 
-# the register set, interrupts, shadowed commits alone and among admission decisions, the CE checksum and
-# error injection, on both builds
-BOTH_BUILD_TESTS := registers interrupts commit commit_meet ce_wrap ecc
+# the register set, interrupts, shadowed commits alone and among admission decisions, the CE checksum, error
+# injection and the directed telemetry cases, on both builds
+BOTH_BUILD_TESTS := registers interrupts commit commit_meet ce_wrap ecc telem
 
 TESTS += $(addprefix top_,$(BOTH_BUILD_TESTS)) $(addprefix top_kp4_,$(BOTH_BUILD_TESTS))
 
@@ -95,6 +111,22 @@ $(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_
 $(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(KP4_RATE_TOP_TESTS) $(KP4_RATE_TOP_TESTS_VERILATOR),$(eval top_$(test).MODULE := test_top_$(test)))
 $(foreach test,$(KP4_RATE_TOP_TESTS),$(eval top_$(test).SIGNOFF := yes))
+
+# the length sweeps again with TELEM.EN set on every port, each the second case of its sweep's module, which the
+# sweep without trailers leaves out
+TESTS += top_rate_sweep_telem top_kp4_rate_sweep_telem
+top_rate_sweep_telem.TOP := kp_top
+top_rate_sweep_telem.SOURCES := rtl/kp1.f
+top_rate_sweep_telem.PARAMS := NUM_PORTS=1 MAC_W=512
+top_rate_sweep_telem.MODULE := test_top_rate_sweep
+top_kp4_rate_sweep_telem.TOP := kp_top
+top_kp4_rate_sweep_telem.SOURCES := rtl/kp4.f
+top_kp4_rate_sweep_telem.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_rate_sweep_telem.MODULE := test_top_kp4_rate_sweep
+top_rate_sweep.FILTER.verilator := [.]length_sweep\b
+top_kp4_rate_sweep.FILTER.verilator := [.]length_sweep\b
+top_rate_sweep_telem.FILTER.verilator := [.]length_sweep_telem\b
+top_kp4_rate_sweep_telem.FILTER.verilator := [.]length_sweep_telem\b
 
 # above line rate on four ports, on Verilator only for the same reason; the ingress accumulator
 # fills, so its overflow checker is turned off
@@ -271,3 +303,17 @@ top_kp4_pfc_rx_random.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_pfc_rx_random.MODULE := test_top_pfc_rx_random
 top_pfc_rx_random.SEED := 11
 top_kp4_pfc_rx_random.SEED := 11
+
+# seeded random traffic of every frame kind with host stalls and TELEM writes, every trailer held to its bounds,
+# on both builds, on Verilator only because the MAC driver and the host watch step every cycle in Python
+TESTS += top_telem_random top_kp4_telem_random
+top_telem_random.TOP := kp_top
+top_telem_random.SOURCES := rtl/kp1.f
+top_telem_random.PARAMS := NUM_PORTS=1 MAC_W=512
+top_telem_random.MODULE := test_top_telem_random
+top_telem_random.SEED := 23
+top_kp4_telem_random.TOP := kp_top
+top_kp4_telem_random.SOURCES := rtl/kp4.f
+top_kp4_telem_random.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_telem_random.MODULE := test_top_telem_random
+top_kp4_telem_random.SEED := 23
