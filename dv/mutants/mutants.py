@@ -23,6 +23,9 @@ HEADER = """\
 # the RTL itself, and names the test that must fail on it.
 # Rows are drawn by dv/mutants/mutants.py draw (seed {seed}); the test column is
 # chosen by hand and the result column is kept by hand after a run of make mutants.
+# Rows m47 to m54 are not drawn. They were chosen by hand in the queue-depth
+# telemetry logic, four control faults and four data faults, and later draws
+# number their rows after them.
 # A result is killed, equivalent (with the equivalence check that shows it) or
 # waived: with the reason. A row leaves the table only when it does not build or
 # its line is gone from the RTL. Later draws only add rows.
@@ -33,6 +36,7 @@ DEFAULT_TESTS = {
     "rtl/kp_link": "link_kp1",
     "rtl/kp_pfc": "pfc_kp1",
     "rtl/kp_sched": "sched_kp1",
+    "rtl/kp_sched/kp_sched_depth.v": "sched_depth_kp1",
     "rtl/kp_buf": "buf_kp1",
     "rtl/kp_csr_pm": "csr_pm_kp1",
     "rtl/kp_admission": "admit_kp1",
