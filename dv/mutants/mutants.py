@@ -26,6 +26,9 @@ HEADER = """\
 # Rows m41 to m46 are not drawn. They were chosen by hand, each for a fault that
 # had been planted by hand in a copy or for a compare that no drawn row changed,
 # and later draws number their rows after them.
+# Rows m47 to m54 are not drawn. They were chosen by hand in the queue-depth
+# telemetry logic, four control faults and four data faults, and later draws
+# number their rows after them.
 # A result is killed, equivalent (with the equivalence check that shows it) or
 # waived: with the reason. A row leaves the table only when it does not build or
 # its line is gone from the RTL. Later draws only add rows.
@@ -36,6 +39,7 @@ DEFAULT_TESTS = {
     "rtl/kp_link": "link_kp1",
     "rtl/kp_pfc": "pfc_kp1",
     "rtl/kp_sched": "sched_kp1",
+    "rtl/kp_sched/kp_sched_depth.v": "sched_depth_kp1",
     "rtl/kp_buf": "buf_kp1",
     "rtl/kp_csr_pm": "csr_pm_kp1",
     "rtl/kp_admission": "admit_kp1",
