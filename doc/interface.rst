@@ -787,8 +787,11 @@ cell is released when it is read, which is no later than the offer of its own
 host beat and no earlier than the offer of the host beat 24 beats ahead of it
 in the host stream. A stored cell without a host beat of its own (the last cell
 of a packet without a trailer whose F modulo 64 is 61, 62, 63 or 0) is released
-no later than the offer of the packet's last host beat. From these points the
-depths are exact under the following conditions.
+no later than the offer of the packet's last host beat. The surplus of a frame
+charged more cells than it holds is released after the acceptance of the
+frame's last beat and before its first cell is read, so no later than the
+offer of its first host beat. From these points the depths are exact under the
+following conditions.
 
 * ENQ_DEPTH is exact when, from the first beat of the earliest frame of the
   queue still charged to the packet's admission decision, no cell of the queue
