@@ -601,9 +601,9 @@ it does, because the RTL meets the requirement and the text was wrong or open.
      - ``top_pfc_rx`` and ``top_kp4_pfc_rx`` (``rate_doubled_in_pause``,
        ``rate_quartered_in_pause``, ``rate_minimum_in_pause``,
        ``rate_back_to_reset_in_pause``, ``rate_per_port_in_pause``,
-       ``rate_write_at_last_beat``) with the model's rate schedule, and the
-       model's own tests of the sums. The exact two-write case above is not
-       run at the top.
+       ``rate_write_at_last_beat``, and the two-write case above as
+       ``rate_two_writes_in_pause``) with the model's rate schedule, and the
+       model's own tests of the sums.
    * - P7
      - A reload of a timer that was still running in cycle A but expired
        before the load reached it dropped ``tx_pause`` for 1 to 3 cycles,
@@ -622,8 +622,9 @@ it does, because the RTL meets the requirement and the text was wrong or open.
      - low
      - The bound is stated for that case.
      - ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
-       (``qchannel_with_pause_timers``). A frame queued behind data is not
-       tested.
+       (``qchannel_with_pause_timers``, and ``qchannel_frame_behind_data``
+       for a PFC frame queued behind a data frame through a stop, checked
+       against the bound moved by the data frame's beats).
    * - P9
      - The stuck window did not hold for a ``TICK_DIV`` of 0, which ticks in
        every cycle, nor for a ``PFC_RX_LIMIT`` write during the pause.
@@ -640,5 +641,124 @@ it does, because the RTL meets the requirement and the text was wrong or open.
        said a stop is accepted with no timer running.
      - low
      - Those denials are allowed.
-     - Not tested on its own; ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
-       (``qchannel_with_pause_timers``) run the deny and accept cases.
+     - ``top_pfc_rx_sys`` and ``top_kp4_pfc_rx_sys``
+       (``qchannel_stop_denials``, stop requests swept over the end of the
+       last timer and over a pause event with every time 0, and
+       ``qchannel_with_pause_timers``).
+   * - P11
+     - With ``MAC_HI`` and ``MAC_LO`` at their reset value of zero, a PFC
+       frame to 00-00-00-00-00-00 matched the port's own address and paused
+       the NIC before software had set an address.
+     - medium
+     - The register block keeps a flag per port that the address is not
+       zero, set from the written value at the edge that loads the address,
+       so it is in force from the cycle ``s_axil_bvalid`` rises. The own
+       address is matched only with the flag set, and such a frame is
+       consumed and counted in ``CTRL_DISCARD``.
+     - ``ingress_kp1_ctrl`` and ``ingress_kp4_ctrl``
+       (``ctrl_zero_address``), ``csr_pm_kp1`` and ``csr_pm_kp4``
+       (``mac_address_in_force``), ``top_pfc_rx`` and ``top_kp4_pfc_rx``
+       (``own_address_zero``), checker assertions ``a_mac_set`` and
+       ``a_own_address_set``, planted fault m45.
+
+Queue-depth telemetry
+=====================
+
+The plan of queue-depth telemetry was reviewed before its RTL by a reviewer who
+had the requirements, the whole plan and the interface and implementation
+documents of the block as built, and who worked ordinary traffic, limits,
+errors, mode changes and the budgets. Each fault was fixed in the plan before
+design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A QP with a priority override is accounted in queue (0, 3) and
+       scheduled from queue (0, 5). A dequeue depth sampled at the scheduler's
+       pick can only select queue 5 and reads 0 while queue 3 holds 400 cells
+       in XOFF.
+     - high
+     - The dequeue depth is sampled at the packet's first cell read, where
+       its received priority is known, from a registered index. Both depths
+       are of the accounting queue.
+     - ``top_telem`` and ``top_kp4_telem`` (``override_to_idle_priority``),
+       unit tests ``sched_depth_kp1`` and ``sched_depth_kp4``, planted fault
+       m50.
+   * - T2
+     - Exact sample cycles cannot be checked from the ports. Dequeue
+       lookahead of up to two frames moves a pick-time sample by up to 290
+       cells, a non-IP frame's surplus may or may not have left at its pick,
+       and a rollback of a failed jumbo may or may not precede a later
+       frame's enqueue sample.
+     - medium
+     - The dequeue depth is taken at the first cell read, after every earlier
+       packet of the queue is read, and a frame's surplus leaves before its
+       first cell read. The specification states exact values only under
+       stated conditions, and windows in port terms otherwise.
+     - ``top_telem`` and ``top_kp4_telem`` (``fill_and_drain_exact``,
+       ``one_cell_frames_and_prompt_pick``), ``top_telem_random`` and
+       ``top_kp4_telem_random`` against the windows, unit test ``link_kp1``
+       (``test_surplus_first_read``) and checker assertion
+       ``a_surplus_before_read``.
+   * - T3
+     - A 32:1 by 15-bit multiplexer driven by the one-hot pick sits beside
+       the worst KP4 path of the synthesis estimate and adds about 480 loads
+       to the pick nets.
+     - medium
+     - The select comes from a register (T1), and the multiplexer and the
+       subtraction have stages of their own.
+     - ``make synth-kp1`` and ``make synth-kp4`` (the dequeue depth stage has
+       1,702 ps and 1,675 ps of slack), and the layouts of both builds.
+   * - T4
+     - An idle queue receives one 66-cell frame. The enqueue depth is 0
+       without its charge and the dequeue depth 66 with its cells, so every
+       packet seems to grow the queue by its own size.
+     - medium
+     - Both depths exclude the packet's own cells. The dequeue depth
+       subtracts the packet's stored cells, from its length.
+     - ``top_telem`` and ``top_kp4_telem`` (``trailer_per_port_and_length``,
+       lone packets give equal depths), ``fill_and_drain_exact``, planted
+       fault m52.
+   * - T5
+     - Carrying the depths on a wider ``host_tuser`` changes a released port
+       and stamps nothing into the packet, and the reason given (the ICRC
+       would have to change) is wrong for bytes after the ICRC.
+     - medium
+     - A 4-byte trailer in place of the stripped FCS, enabled per port with
+       a reset value of 0 (the behaviour of release 1.1), flagged on a
+       ``tuser`` bit. ``host_tuser`` stays 96 bits.
+     - ``top_telem`` and ``top_kp4_telem`` (``trailer_per_port_and_length``,
+       ``enable_written_while_buffered``, ``reset_in_mid_traffic``), with
+       every stamped frame parsed by scapy and its ICRC checked over the bytes
+       before the trailer; ``top_rate_sweep_telem`` and
+       ``top_kp4_rate_sweep_telem`` at line rate; unit tests ``sched_kp1`` and
+       ``sched_kp4``; planted faults m53 and m54.
+   * - T6
+     - The cap keeps a queue at or below 16,128 cells, so 15-bit fields waste
+       a bit each, and 15 more descriptor bits can push a descriptor bank past
+       its present tiles.
+     - low
+     - 14-bit fields, saturating. The implementation notes give the built
+       descriptor word and its tiles.
+     - Unit tests ``sched_depth_kp1`` and ``sched_depth_kp4``
+       (``depth_floor_and_saturation``). The saturation cannot be reached
+       through the ports, because the cap stops a queue first.
+       ``make synth-kp1`` and ``make synth-kp4`` give the descriptor banks four
+       macros each (Implementation, Link memories).
+   * - T7
+     - The flop budget left out the output buffer, the formatter, the packets
+       dequeued ahead and the admission stages after ECN (about 1,100 flops
+       in KP4, not 480).
+     - low
+     - The resource table counts them, and every new flop is behind its
+       stage's gate.
+     - ``top_power_load_telem`` and ``top_kp4_power_load_telem`` (the power
+       tests with the trailer on). Nine bits of the dequeue entry queue's
+       pointers, count and flags run on the free clock.
