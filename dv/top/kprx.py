@@ -28,7 +28,8 @@ NIC transmit
     resets and runs NicTransmit, which checks tx_pause against the timers in every cycle and records the
     cycles in which each bit rose and fell (rises[port][prio], falls[port][prio]). The monitor wakes only when
     tx_pause changes or a bound begins, so a long pause costs a few wake-ups. Register writes that the timers
-    depend on go through it: write_enable(port, value), write_rate(port, value). PfcRxEnv is an environment
+    depend on go through it: write_enable(port, value), write_rate(port, value), write_limit(port, value), the
+    last kept in limits[port] for stuck_bounds(rise, fall, limits, tick_div). PfcRxEnv is an environment
     of either build with a PfcRx on every port, a beat every cycle on the MAC and no lossless priority. Its
     queue(port, wire) puts a frame on a port's MAC, accept_cycle(record) gives the cycle in which the frame's
     last beat was accepted, and irq_rise() waits for the next rise of irq.
@@ -45,8 +46,8 @@ from scapy.packet import Raw
 from kpenv import DrivenEnv, KpEnv, packets, regs
 from kpmac import wire_record
 from kpmodel.pfcrx import (ACTED, CONSUMED, DATA, DEFAULT_RATE, EITHER, FCS, HIGH, LOW, MAX_TIME, OP_PAUSE,
-                           OP_PFC, PRIOS, RUNT, SETTLE, SYNC, ControlClass, PauseTimers, classify, pause_bounds,
-                           quantum, stuck_window)
+                           OP_PFC, PRIOS, RUNT, SETTLE, SYNC, ControlClass, LimitSchedule, PauseTimers, classify,
+                           pause_bounds, quantum, stored_rate, stuck_bounds, stuck_window)
 from kpmodel.pfcrx import mac_bytes as port_mac
 
 PFC_DST = "01:80:c2:00:00:01"
@@ -244,8 +245,10 @@ class PfcRx:
         self.nic = NicTransmit(env, self.timers)
         self.acted = []
         self.last_bvalid = None
+        self.limits = [LimitSchedule() for _ in range(env.num_ports)]
         env.driver.frame_listeners.append(self._frame_end)
         env.reset_listeners.append(self.nic.reset)
+        env.reset_listeners.append(self._reset)
         cocotb.start_soon(self.nic.run())
         cocotb.start_soon(self._bvalid())
 
@@ -259,6 +262,9 @@ class PfcRx:
         self.acted.append((port, accept, control))
         self.timers.load(port, accept, control.enables, control.times)
         self.nic.poke()
+
+    def _reset(self, cycle):
+        self.limits = [LimitSchedule(cycle) for _ in range(self.env.num_ports)]
 
     async def _bvalid(self):
         dut = self.env.dut
@@ -281,6 +287,14 @@ class PfcRx:
         await self.env.write(addr, value)
         self.timers.settle_rate(entry, self.last_bvalid, self.env.model.regs[addr])
         self.nic.poke()
+        return self.last_bvalid
+
+    async def write_limit(self, port, value):
+        """Writes PFC_RX_LIMIT of the port, which the stuck watch bounds take from now to the bvalid it returns."""
+        addr = regs.port_reg(port, regs.P_PFC_RX_LIMIT)
+        entry = self.limits[port].write(self.env.edge_index() + 1, value)
+        await self.env.write(addr, value)
+        self.limits[port].settle(entry, self.last_bvalid, self.env.model.regs[addr])
         return self.last_bvalid
 
     async def set_mac(self, port, address):
@@ -397,5 +411,6 @@ class PfcRxEnv(KpEnv):
 
 __all__ = ["ACTED", "CONSUMED", "DATA", "DEFAULT_RATE", "EITHER", "FCS", "HIGH", "LOW", "MAX_TIME", "OP_PAUSE",
            "OP_PFC", "PFC_DST", "PARTNER_MAC", "PRIOS", "RUNT", "SETTLE", "SYNC", "ControlClass", "NicTransmit",
-           "PauseTimers", "PfcRx", "PfcRxEnv", "accept_cycle", "classify", "control_frame", "mac_string", "pause_bounds",
-           "pause_frame", "pfc_frame", "port_mac", "quantum", "stuck_window"]
+           "LimitSchedule", "PauseTimers", "PfcRx", "PfcRxEnv", "accept_cycle", "classify", "control_frame",
+           "mac_string", "pause_bounds", "pause_frame", "pfc_frame", "port_mac", "quantum", "stored_rate",
+           "stuck_bounds", "stuck_window"]

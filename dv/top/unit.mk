@@ -258,8 +258,9 @@ top_kp4_pfc_rx.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_pfc_rx.MODULE := test_top_pfc_rx
 top_kp4_pfc_rx.PARTS := time_max rate_two_writes_in_pause
 
-# seeded random control and data frames on every port with PFC_RX_EN and MAC address writes, on both builds,
-# on Verilator only because the MAC driver and the tx_pause monitor step every cycle in Python
+# seeded random control and data frames on every port with PFC_RX_EN, MAC address, port enable, PFC_RX_RATE and
+# PFC_RX_LIMIT writes and a reset, on both builds, on Verilator only because the MAC driver and the tx_pause
+# monitor step every cycle in Python
 TESTS += top_pfc_rx_random top_kp4_pfc_rx_random
 top_pfc_rx_random.TOP := kp_top
 top_pfc_rx_random.SOURCES := rtl/kp1.f
