@@ -1061,7 +1061,8 @@ rises from its ``tvalid``. Once the clock controller raises ``qreqn``, the
 frame's ``tx_pause`` bits are high within 16 cycles of the first rising edge of
 ``clk`` at which ``qreqn`` is high, on both builds, when that frame is the
 first that the MAC offers after the stop and its beats are offered in back-to-back
-cycles. That bound is the synchronizer, the return to run, the
+cycles. When the MAC offers data frames ahead of it, also in back-to-back beats,
+the bound grows by one cycle for each of their beats. That bound is the synchronizer, the return to run, the
 frame's beats and the 8 cycles above, and it is added to the clock
 controller's own wake time in the partner's delay budget.
 
