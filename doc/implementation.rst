@@ -75,38 +75,56 @@ the asynchronous resets, whose tree is built in layout.
 Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                         (ps)      (ps)       WNS (ps)  TNS (ps)
 =====  =======  =========  ===========  ========  =========  ========  ========
-KP1    187,712  59,185     583,778      186       835        158       0
-KP4    299,072  90,156     619,644      39        761        167       0
+KP1    192,773  61,643     611,650      194       840        223       0
+KP4    308,279  94,346     648,256      37        805        157       0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
 Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL with
-PFC reception, the RTL that the layouts, the equivalence checks and the
-clock-gate tables were taken from. The ``fakeram7_2048x39`` and
-``fakeregfile_64x64`` macros take most of the area. The admission pipeline
-built alone met the clock on this RTL too, by a layout estimate of 517 ps
-(KP1, 17,776 cells) and 412 ps (KP4, 35,553 cells) and by 358 ps and more with
-fan-out wire loads (``make synth-admission_kp1`` and ``make
-synth-admission_kp4``). Both builds meet the clock by both
-figures. Only the routed layout (Layout, Results) decides sign-off timing. KP1
-meets setup there by 453.55 ps at the slow corner, and KP4 by 1.91 ps, after a
-setup repair on the routed wires, on a path that none of these figures names.
+the bank access stage, the own-address flag and queue-depth telemetry, the RTL
+that the layouts, the equivalence checks and the clock-gate tables were taken
+from. Each build has 168 ``fakeram7_2048x39`` macros (eight more than before
+telemetry, one more descriptor tile in each bank) and 66 (KP1) or 140 (KP4)
+``fakeregfile_64x64`` macros, and these take most of the area. The admission
+pipeline built alone was not synthesized again on this RTL. Both builds meet
+the clock by both figures. Only the routed layout (Layout, Results) decides
+sign-off timing.
 
 =====  ==========  =======  ===========================================
 Build  Figure      Slack    Worst path
                    (ps)
 =====  ==========  =======  ===========================================
-KP1    Estimate    186      ``u_buf.u_sleep.bf_sleep_q[5]`` to a free
-                            list's push count,
-                            ``u_link.g_bank[4].u_free.push_count_q[1]``
-KP1    Fan-out     158      ``u_buf.u_sleep.bf_sleep_q[7]`` to a free
+KP1    Estimate    194      ``u_buf.u_sleep.bf_sleep_q[6]`` to a free
                             list's room flag,
-                            ``u_link.g_bank[6].u_free.room_q``
-KP4    Estimate    39       ``u_csr_pm.u_regs.strict_mask_q[0]`` to a
-                            descriptor memory's forward flag,
-                            ``u_link.g_bank[4].u_dram.fwd_kept_q``
-KP4    Fan-out     167      ``u_admission.u_marks.rd_ptr_q[2]`` to the
-                            held count, ``u_link.held_q[9]``
+                            ``u_link.g_bank[5].u_free.room_q``
+KP1    Fan-out     223      ``u_admission.u_ecn.ec_q_slope_s2[2]`` to the
+                            ECN queue judgement,
+                            ``u_admission.u_ecn.ec_q_base_s3[30]``
+KP4    Estimate    37       ``u_buf.u_sleep.bf_sleep_q[5]`` to a PFC
+                            request, ``u_pfc.g_port[3].u_port.req_q``
+KP4    Fan-out     157      ``u_admission.u_marks.rd_ptr_q[0]`` to the
+                            held count, ``u_link.held_q[12]``
 =====  ==========  =======  ===========================================
+
+By the fan-out figure the worst slack of each unit is as follows
+(``make synth-kp1``, ``make synth-kp4``). The dequeue depth stage of
+telemetry is ``u_sched_depth``.
+
+==============  ==========  ==========
+Unit            KP1 (ps)    KP4 (ps)
+==============  ==========  ==========
+u_admission     223         235
+u_link          308         157
+u_ingress       696         554
+u_csr_pm        781         836
+u_icrc          807         578
+u_sched         822         570
+u_buf           942         1,119
+u_pfc           1,062       415
+u_parser        1,210       952
+u_pfc_rx        1,535       1,534
+u_sched_depth   1,702       1,675
+ports           1,970       1,911
+==============  ==========  ==========
 
 The sleep state of a bank reaches the free lists through the RAM wrapper's
 awake flag, one gate after the register, and the KP4 fan-out path is the held
