@@ -4,7 +4,7 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from lib_bench import reset, start_clock
+from lib_bench import start
 
 CYCLES = 6000
 
@@ -21,11 +21,10 @@ async def random_push_pop(dut):
     depth = int(dut.DEPTH.value)
     width = int(dut.WIDTH.value)
     bypass = int(dut.BYPASS.value) != 0
-    start_clock(dut)
     dut.wr_valid.value = 0
     dut.wr_data.value = 0
     dut.rd_ready.value = 0
-    await reset(dut)
+    await start(dut)
 
     expected = deque()
     pushes = 0

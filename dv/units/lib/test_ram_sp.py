@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from lib_bench import reset, start_clock
+from lib_bench import start
 
 
 def idle(dut):
@@ -46,12 +46,11 @@ async def contents_and_sleep(dut):
     depth = int(dut.DEPTH.value)
     width = int(dut.WIDTH.value)
     wake_cycles = int(dut.WAKE_CYCLES.value)
-    start_clock(dut)
     idle(dut)
     dut.ram_addr.value = 0
     dut.ram_wdata.value = 0
     dut.ram_sleep.value = 0
-    await reset(dut)
+    await start(dut)
 
     await FallingEdge(dut.clk)
     assert int(dut.ram_awake.value) == 1, "not awake after reset with sleep low"
@@ -94,12 +93,11 @@ async def contents_and_sleep(dut):
 @cocotb.test()
 async def short_sleep(dut):
     wake_cycles = int(dut.WAKE_CYCLES.value)
-    start_clock(dut)
     idle(dut)
     dut.ram_addr.value = 0
     dut.ram_wdata.value = 0
     dut.ram_sleep.value = 1
-    await reset(dut)
+    await start(dut)
 
     # asleep out of reset, then a one-cycle sleep pulse restarts the wake time
     await FallingEdge(dut.clk)

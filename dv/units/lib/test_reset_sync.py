@@ -3,13 +3,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from lib_bench import CLOCK_PERIOD_PS
+from units.bench_reset import fall_reset
 
 
 @cocotb.test()
 async def assert_and_release(dut):
     stages = int(dut.STAGES.value)
+    await fall_reset(dut.clk, dut.rst_n_in)
     Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
-    dut.rst_n_in.value = 0
     await Timer(5 * CLOCK_PERIOD_PS, unit="ps")
     assert int(dut.rst_n_out.value) == 0
 

@@ -4,7 +4,7 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from lib_bench import reset, start_clock
+from lib_bench import start
 
 CYCLES = 6000
 
@@ -51,11 +51,10 @@ async def run_stream(dut, valid_rate, ready_rate, cycles):
 
 @cocotb.test()
 async def random_ready(dut):
-    start_clock(dut)
     dut.in_valid.value = 0
     dut.in_data.value = 0
     dut.out_ready.value = 0
-    await reset(dut)
+    await start(dut)
     received = await run_stream(dut, 0.7, 0.5, CYCLES)
     dut._log.info("%d words through", received)
     assert received > CYCLES // 4
@@ -63,11 +62,10 @@ async def random_ready(dut):
 
 @cocotb.test()
 async def full_rate(dut):
-    start_clock(dut)
     dut.in_valid.value = 0
     dut.in_data.value = 0
     dut.out_ready.value = 0
-    await reset(dut)
+    await start(dut)
     cycles = 200
     received = await run_stream(dut, 1.0, 1.0, cycles)
     # one word per cycle once the output register has filled

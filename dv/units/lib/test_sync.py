@@ -5,6 +5,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 
 from lib_bench import CLOCK_PERIOD_PS
+from units.bench_reset import fall_reset
 
 
 async def edges_until(dut, value, limit=8):
@@ -21,9 +22,9 @@ async def reset_value_and_latency(dut):
     stages = int(dut.STAGES.value)
     reset_value = int(dut.RESET_VALUE.value)
     rng = random.Random(7)
-    Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
     dut.sync_in.value = 1 - reset_value
-    dut.rst_n.value = 0
+    await fall_reset(dut.clk, dut.rst_n)
+    Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
     await Timer(3 * CLOCK_PERIOD_PS + 100, unit="ps")
     assert int(dut.sync_out.value) == reset_value, "reset value"
     dut.sync_in.value = reset_value
