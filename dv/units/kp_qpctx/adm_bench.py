@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from adm_model import (CNT_MAX, DEC, HE, PRIOS, AdmissionModel, Config, Op, QE, pack, unpack)
+from units.bench_reset import fall_reset
 
 CLOCK_PERIOD_PS = 3000
 INIT_CYCLES = 4096
@@ -81,12 +82,15 @@ class AdmissionBench:
     # setup
     async def start(self, clock=True):
         dut = self.dut
-        if clock:
-            Clock(dut.clk, CLOCK_PERIOD_PS, unit='ps').start()
         self.drive_idle()
         self.apply_config()
-        dut.rst_n.value = 0
         dut.scan_en.value = 0
+        # a later round resets with the clock running, from a released rst_n
+        if clock:
+            await fall_reset(dut.clk, dut.rst_n)
+            Clock(dut.clk, CLOCK_PERIOD_PS, unit='ps').start()
+        else:
+            dut.rst_n.value = 0
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         for _ in range(INIT_CYCLES + 8):
