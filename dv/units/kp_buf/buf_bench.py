@@ -11,6 +11,8 @@ from pathlib import Path
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
+from units.bench_reset import fall_reset
+
 CLOCK_PERIOD_PS = 3000
 INCLUDE = Path(__file__).resolve().parents[3] / "rtl" / "include"
 
@@ -168,8 +170,6 @@ class BufBench:
     # setup
     async def start(self):
         dut = self.dut
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
-        dut.rst_n.value = 0
         dut.scan_en.value = 0
         dut.ig_cell_valid.value = 0
         dut.ig_cell_data.value = 0
@@ -191,6 +191,8 @@ class BufBench:
         dut.cs_sleep_en.value = self.cfg.sleep_en
         dut.cs_sleep_idle.value = self.cfg.sleep_idle
         dut.cs_tick.value = 0
+        await fall_reset(dut.clk, dut.rst_n)
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
