@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 from csr_map import PRIOS
+from units.bench_reset import fall_reset
 
 CLOCK_PERIOD_PS = 3000
 RESP_OKAY = 0
@@ -67,9 +68,6 @@ class CsrBench:
 
     async def start(self):
         dut = self.dut
-        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
-        self.clock.start()
-        dut.rst_n.value = 0
         dut.scan_en.value = 0
         for name in EVENT_INPUTS:
             getattr(dut, name).value = 0
@@ -88,6 +86,9 @@ class CsrBench:
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
         self.axil.write_if.log.setLevel(logging.WARNING)
         self.axil.read_if.log.setLevel(logging.WARNING)
+        await fall_reset(dut.clk, dut.rst_n)
+        self.clock = Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps")
+        self.clock.start()
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
