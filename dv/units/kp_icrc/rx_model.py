@@ -16,6 +16,8 @@ from scapy.layers.inet6 import IPv6, IPv6ExtHdrRouting
 from scapy.layers.l2 import ARP, Dot1AD, Dot1Q, Ether
 from scapy.packet import Raw
 
+from units.bench_reset import fall_reset
+
 CLOCK_PERIOD_PS = 3000
 CELL_BYTES = 64
 ROCE_PORT = 4791
@@ -339,10 +341,10 @@ class CellBus:
 
     async def start(self):
         dut = self.dut
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
-        dut.rst_n.value = 0
         self.idle()
         dut.clk_en_extra.value = 0
+        await fall_reset(dut.clk, dut.rst_n)
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
         for _ in range(3):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
