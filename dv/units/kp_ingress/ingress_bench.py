@@ -6,7 +6,9 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from units.bench_reset import fall_reset
 
 CLOCK_PERIOD_PS = 3000
 CELL_BYTES = 64
@@ -173,7 +175,6 @@ class IngressBench:
 
     async def start(self, port_en=0, reset_cycles=3):
         dut = self.dut
-        dut.rst_n.value = 0
         self.port_en = port_en
         # the receive hold covers reset, as the QP clear flag does in the block, and it
         # settles before the first clock edge
@@ -182,7 +183,7 @@ class IngressBench:
         self.drive()
         dut.clk_en_extra.value = 0
         dut.merge_hold.value = 0
-        await Timer(1, unit="ns")
+        await fall_reset(dut.clk, dut.rst_n)
         Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
         cocotb.start_soon(self.run())
         for _ in range(reset_cycles):
