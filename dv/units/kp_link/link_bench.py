@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from link_model import CELL_BYTES, PRIOS, LinkModel, Packet
+from units.bench_reset import fall_reset
 
 CLOCK_PERIOD_PS = 3000
 BUF_FIFO_DEPTH = 16
@@ -105,7 +106,6 @@ class LinkBench:
     # setup
     async def start(self):
         d = self.dut
-        Clock(d.clk, CLOCK_PERIOD_PS, unit="ps").start()
         for name in ("bf_wr_valid", "bf_wr_write", "bf_wr_cell", "bf_wr_port", "bf_wr_first",
                      "bf_wr_last", "bf_wr_bytes", "bf_wr_err", "bf_wr_nofree", "bf_bank_sleep",
                      "ad_dec_valid", "ad_dec_data", "ic_vd_valid", "ic_vd_data", "sc_deq_valid",
@@ -114,8 +114,9 @@ class LinkBench:
             getattr(d, name).value = 0
         d.bf_bank_awake.value = self.awake_mask()
         d.bf_bank_sleep.value = sum(s << b for b, s in enumerate(self.sleep))
-        d.rst_n.value = 0
         d.scan_en.value = 0
+        await fall_reset(d.clk, d.rst_n)
+        Clock(d.clk, CLOCK_PERIOD_PS, unit="ps").start()
         await ClockCycles(d.clk, 3)
         d.rst_n.value = 1
         await RisingEdge(d.clk)
