@@ -12,6 +12,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from scapy.contrib.mac_control import MACControlClassBasedFlowControl
 from scapy.layers.l2 import Ether
 
+from units.bench_reset import fall_reset
+
 CLOCK_PERIOD_PS = 3000
 PRIOS = 8
 CNT_W = 15
@@ -173,8 +175,6 @@ class PfcBench:
 
     async def start(self):
         dut = self.dut
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
-        dut.rst_n.value = 0
         dut.scan_en.value = 0
         dut.ad_enq_valid.value = 0
         dut.ad_enq_qid.value = 0
@@ -187,6 +187,8 @@ class PfcBench:
         dut.pfc_gnt.value = 0
         dut.pfc_tready.value = (1 << self.num_ports) - 1
         self.apply_config()
+        await fall_reset(dut.clk, dut.rst_n)
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
