@@ -12,6 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
 
 from kpmodel.pfcrx import SETTLE, pause_bounds  # noqa: E402
+from units.bench_reset import fall_reset  # noqa: E402
 
 CLOCK_PERIOD_PS = 3000
 PRIOS = 8
@@ -84,7 +85,6 @@ class PfcRxBench:
 
     async def start(self):
         dut = self.dut
-        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
         dut.scan_en.value = 0
         dut.ig_pause_valid.value = 0
         dut.ig_pause_event.value = 0
@@ -92,6 +92,8 @@ class PfcRxBench:
         self.apply_config()
         for edge in range(4):
             self.en_trace[edge] = pack(self.en, PRIOS)
+        await fall_reset(dut.clk, dut.rst_n)
+        Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
         await self.reset(3)
         cocotb.start_soon(self.run())
         await self.wait(2)
