@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from sched_model import CELL_BYTES, FCS_BYTES, PRIOS, ArbiterModel, ce_rewrite, load_fields
+from units.bench_reset import fall_reset
 
 CLOCK_PERIOD_PS = 3000
 WALKER_CELLS = 24
@@ -82,7 +83,6 @@ class SchedBench:
 
     # setup
     async def start(self):
-        Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start()
         d = self.dut
         for name in ("lk_q_nonempty", "lk_deq_ready", "lk_deq_done", "lk_deq_qid", "lk_deq_len",
                      "lk_rd_valid", "bf_rd_ready", "bf_out_valid", "bf_out_data", "bf_out_side",
@@ -91,8 +91,9 @@ class SchedBench:
             getattr(d, name).value = 0
         d.cs_strict_mask.value = self.cfg.strict_mask
         d.cs_drr_quantum.value = sum(q << (16 * p) for p, q in enumerate(self.cfg.quanta))
-        d.rst_n.value = 0
         d.scan_en.value = 0
+        await fall_reset(d.clk, d.rst_n)
+        Clock(d.clk, CLOCK_PERIOD_PS, unit="ps").start()
         await ClockCycles(d.clk, 3)
         d.rst_n.value = 1
         await RisingEdge(d.clk)
