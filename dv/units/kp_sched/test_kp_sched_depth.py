@@ -19,6 +19,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from sched_model import CELL_BYTES, FCS_BYTES, PRIOS
+from units.bench_reset import fall_reset
 
 CLOCK_PERIOD_PS = 3000
 CNT_MAX = (1 << 15) - 1
@@ -76,12 +77,12 @@ class DepthBench:
 
     async def start(self):
         d = self.dut
-        Clock(d.clk, CLOCK_PERIOD_PS, unit="ps").start()
         for name in ("lk_rd_valid", "lk_rd_first", "lk_rd_len", "bf_rd_ready", "bf_rd_fire", "bf_rd_rl",
                      "ad_pp_occ", "cs_telem_en"):
             getattr(d, name).value = 0
         d.scan_en.value = 0
-        d.rst_n.value = 0
+        await fall_reset(d.clk, d.rst_n)
+        Clock(d.clk, CLOCK_PERIOD_PS, unit="ps").start()
         await ClockCycles(d.clk, 3)
         d.rst_n.value = 1
         await RisingEdge(d.clk)
