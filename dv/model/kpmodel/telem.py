@@ -15,13 +15,12 @@ TRAILER_BYTES = 4
 CELL_BYTES = 64
 DEPTH_BITS = 14
 DEPTH_MAX = (1 << DEPTH_BITS) - 1
-# cells that the host output holds read ahead of host_tready
-HOST_STAGE_CELLS = 16
+# a cell is read no earlier than the offer of the host beat this many beats ahead of its own
+READ_AHEAD_BEATS = 24
+# cycles after a frame's last beat by which it is decided, and a failed frame's charge released, by build
+DECIDE_CYCLES = {1: 64, 4: 1024}
 # host beats accepted from the bvalid of a TELEM write on, after which every packet takes the new value
 ENABLE_SETTLE_BEATS = 24
-# The specification bounds the rollback of a failed frame only from below, at its last beat. The model takes
-# its charge as gone this many cycles later, far above the cell queue and verdict delays of either build.
-ROLLBACK_CYCLES = 2048
 ACCEPTED_LOG = 1024
 INF = math.inf
 
@@ -147,6 +146,7 @@ class Charged:
     first: int
     forwarded: bool
     last: float = INF
+    decided: float = INF
     offer: float = INF
     surplus: Release = None
     rollback: Release = None
@@ -157,16 +157,17 @@ class Charged:
         return self.offer != INF
 
     def events(self):
-        if self.forwarded:
-            yield self.offer, LOW_CHARGE, self.charge
+        # A change that must have happened by a cycle may still land in that cycle's sample, so it is certain
+        # only from the next cycle on.
+        yield min(self.decided, self.offer) + 1, LOW_CHARGE, self.charge
         yield self.first, HIGH_CHARGE, self.charge
         for release in self.releases:
             yield release.earliest, LOW_GONE, release.cells
-            yield release.latest, HIGH_GONE, release.cells
+            yield release.latest + 1, HIGH_GONE, release.cells
 
     def gone_by(self, cycle):
-        """Whether every cell has left the counters by cycle at the latest."""
-        return sum(release.cells for release in self.releases if release.latest <= cycle) >= self.charge
+        """Whether every cell has left the counters before cycle."""
+        return sum(release.cells for release in self.releases if release.latest < cycle) >= self.charge
 
 
 @dataclass
@@ -191,21 +192,27 @@ class Bounds:
 class DepthWindow:
     """Occupancy of every accounting queue between its earliest and latest charge and release points.
 
-    A frame is charged no earlier than the acceptance of its first beat and no later than the offer of its first
-    host beat. The surplus of a frame charged more cells than it is stored in leaves between its last beat and
-    that offer. Each cell leaves no later than the offer of its host beat and no earlier than the offer of the
-    host beat 16 beats before it. A cell without a host beat of its own, the FCS cell of a packet without a
-    trailer, leaves by the offer of the next host beat. A failed frame's charge leaves from its last beat on.
+    A frame is charged no earlier than the acceptance of its first beat and no later than its decision, which
+    comes at most decide_cycles after its last beat. A failed frame's charge leaves between its last beat and
+    that bound. The surplus of a frame charged more cells than it is stored in leaves between its last beat and
+    the offer of its first host beat. Each cell leaves no later than the offer of its host beat and no earlier
+    than the offer of the host beat 24 beats before it. A cell without a host beat of its own, the FCS cell of
+    a packet without a trailer, leaves by the offer of the packet's last beat.
+
+    A packet's bounds need the host beats of the 24 beats after its first, so they are given once those
+    packets have arrived, to the check passed with the packet, or by flush().
     """
 
-    def __init__(self):
+    def __init__(self, decide_cycles=DECIDE_CYCLES[4]):
+        self.decide_cycles = decide_cycles
         self.reset()
 
     def reset(self):
         self.frames = {}
         self.queues = {}
-        self.recent = deque(maxlen=HOST_STAGE_CELLS)
-        self.tail = []
+        self.recent = deque(maxlen=READ_AHEAD_BEATS)
+        self.beats = 0
+        self.waiting = []
         self.now = 0
 
     def __deepcopy__(self, memo):
@@ -245,11 +252,12 @@ class DepthWindow:
         if frame is None:
             return
         frame.last = cycle
+        frame.decided = cycle + self.decide_cycles
         if frame.surplus is not None:
             frame.surplus.earliest = cycle
         if frame.rollback is not None:
             frame.rollback.earliest = cycle
-            frame.rollback.latest = cycle + ROLLBACK_CYCLES
+            frame.rollback.latest = frame.decided
         self.now = max(self.now, cycle)
 
     def withdrawn(self, outcome):
@@ -309,32 +317,41 @@ class DepthWindow:
         deq = self.sweep(packet, min(packet.last, end), end)
         return Bounds(enq, deq)
 
-    def delivered(self, outcome, offers):
+    def delivered(self, outcome, offers, check=None):
         """The host has taken a packet whose beats were first offered in the cycles offers, in host order.
-        Its bounds are taken before this call."""
+        check, when given, is called with the packet's bounds once they are known."""
         packet = self.frame(outcome)
         if packet is None or not offers:
             return
         packet.offer = offers[0]
         if packet.surplus is not None:
             packet.surplus.latest = offers[0]
-        for release in self.tail:
-            release.latest = offers[0]
-        self.tail = []
 
         beats = list(self.recent) + list(offers)
         base = len(self.recent)
         for cell in range(packet.stored):
             beat = min(cell, len(offers) - 1)
             index = base + beat
-            earliest = beats[index - HOST_STAGE_CELLS] if index >= HOST_STAGE_CELLS else -INF
-            release = Release(1, earliest, offers[beat] if cell < len(offers) else INF)
-            if cell >= len(offers):
-                self.tail.append(release)
-            packet.releases.append(release)
+            earliest = beats[index - READ_AHEAD_BEATS] if index >= READ_AHEAD_BEATS else -INF
+            packet.releases.append(Release(1, earliest, offers[beat]))
+        if check is not None:
+            self.waiting.append((self.beats + READ_AHEAD_BEATS, packet, check))
+        self.beats += len(offers)
         self.recent.extend(offers)
         self.now = max(self.now, offers[-1])
+
+        ready = [entry for entry in self.waiting if entry[0] < self.beats]
+        self.waiting = [entry for entry in self.waiting if entry[0] >= self.beats]
+        for _, waiting, waiting_check in ready:
+            waiting_check(self.bounds(waiting.outcome))
         self._prune(packet.queue)
+
+    def flush(self):
+        """Gives the bounds of every packet still waiting for later host beats, once the host stream has
+        ended."""
+        waiting, self.waiting = self.waiting, []
+        for _, packet, check in waiting:
+            check(self.bounds(packet.outcome))
 
     def deq_exact(self, outcome, offer):
         """Stored cells of the later packets of the accounting queue still in the buffer, those accepted by the
@@ -345,8 +362,9 @@ class DepthWindow:
 
     def _prune(self, queue):
         frames = self.queues[queue]
-        waiting = [frame.first for frame in frames if not frame.delivered and frame.forwarded]
-        horizon = min(waiting + [self.now])
+        starts = [frame.first for frame in frames if not frame.delivered and frame.forwarded]
+        starts += [packet.first for _, packet, _ in self.waiting]
+        horizon = min(starts + [self.now])
         kept = []
         for frame in frames:
             if (frame.delivered or not frame.forwarded) and frame.gone_by(horizon):
@@ -382,7 +400,7 @@ class Telemetry:
 
     def __init__(self, num_ports):
         self.enable = EnableWindow(num_ports)
-        self.depths = DepthWindow()
+        self.depths = DepthWindow(DECIDE_CYCLES[num_ports])
 
     def reset(self):
         self.enable.reset()

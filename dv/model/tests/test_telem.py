@@ -133,7 +133,8 @@ def test_enq_depth_of_accounting_queue():
     assert (plain.enq_depth, moved.enq_depth, last.enq_depth) == (0, 8, 16)
 
 
-# windows, each computed by hand in the comment above it
+# windows, each computed by hand in the comment above it, with the KP1 decision bound of 64 cycles; a change
+# that must have happened by a cycle counts as certain from the cycle after
 class Frame:
     """Stand-in for a model outcome."""
 
@@ -154,9 +155,10 @@ def run(depths, frame, first, last, offers=None):
 
 
 def deliver(depths, frame, offers):
-    bounds = depths.bounds(frame, offers[0])
-    depths.delivered(frame, offers)
-    return bounds
+    """Registers a delivered packet; its bounds land in the list returned once they are known."""
+    given = []
+    depths.delivered(frame, offers, given.append)
+    return given
 
 
 def pair(window):
@@ -165,118 +167,140 @@ def pair(window):
 
 def test_window_lone_packet():
     # nothing else of the queue is charged in cycles 10 to 40
-    depths = DepthWindow()
-    lone = Frame(0, 0, 2, 2)
-    bounds = run(depths, lone, 10, 20, [40, 41])
-    assert pair(bounds.enq) == pair(bounds.deq) == (0, 0)
+    depths = DepthWindow(64)
+    lone = run(depths, Frame(0, 0, 2, 2), 10, 20, [40, 41])
+    depths.flush()
+    assert pair(lone[0].enq) == pair(lone[0].deq) == (0, 0)
+
+
+def test_window_waits_for_later_beats():
+    # the bounds of a packet are given once the 24 host beats after its first are in
+    depths = DepthWindow(64)
+    given = run(depths, Frame(0, 0, 2, 2), 10, 20, [40, 41])
+    for index in range(22):
+        run(depths, Frame(0, 1, 1, 1), 50 + index, 50 + index, [100 + index])
+    assert not given
+    run(depths, Frame(0, 1, 1, 1), 80, 80, [130])
+    assert len(given) == 1
 
 
 def test_window_fill_and_drain():
-    depths = DepthWindow()
-    filler = Frame(0, 7, 16, 16)
-    run(depths, filler, 1, 5)
+    # a filler of 40 beats (queue 7) offered at 500 to 539, then three 2-cell frames of queue 0 with first and
+    # last beats at 10/15, 20/25 and 30/35, decided by 79, 89 and 99, so certain from 80, 90 and 100; their
+    # beats are offered at 1000 to 1005, and their cells may leave from the offers 24 beats earlier, 516 to 521
+    depths = DepthWindow(64)
+    filler = Frame(0, 7, 40, 40)
     first, second, third = Frame(0, 0, 2, 2), Frame(0, 0, 2, 2), Frame(0, 0, 2, 2)
+    run(depths, filler, 1, 5)
     run(depths, first, 10, 15)
     run(depths, second, 20, 25)
     run(depths, third, 30, 35)
-    depths.delivered(filler, list(range(100, 116)))
+    deliver(depths, filler, list(range(500, 540)))
+    assert [depths.deq_exact(first, 1000), depths.deq_exact(second, 1002), depths.deq_exact(third, 1004)] == \
+        [4, 2, 0]
+    given = [deliver(depths, first, [1000, 1001]), deliver(depths, second, [1002, 1003]),
+             deliver(depths, third, [1004, 1005])]
+    depths.flush()
+    bounds = [entry[0] for entry in given]
 
-    # first, offered at 1000: no frame came before it; from its last beat (15) to 1000 the other two may be
-    # charged from 20 and 30 and need not be before 1000
-    assert depths.deq_exact(first, 1000) == 4
-    bounds = deliver(depths, first, [1000, 1001])
-    assert pair(bounds.enq) == (0, 0) and pair(bounds.deq) == (0, 4)
-
-    # second, offered at 1002: first may be charged from 10, so 2 at its first beat (20); from 25 on first
-    # (2) and third (from 30, 2) make 4, first's cells leave by 1000 and 1001 and may leave from 100 and 101,
-    # the offers 16 beats before theirs, and first is certain only from 1000, so the low end stays 0
-    assert depths.deq_exact(second, 1002) == 2
-    bounds = deliver(depths, second, [1002, 1003])
-    assert pair(bounds.enq) == (0, 2) and pair(bounds.deq) == (0, 4)
-
-    # third, offered at 1004: first and second are both held at 30, and nothing follows it
-    assert depths.deq_exact(third, 1004) == 0
-    bounds = deliver(depths, third, [1004, 1005])
-    assert pair(bounds.enq) == (0, 4) and pair(bounds.deq) == (0, 4)
-
-
-def test_window_released_before():
-    # a frame whose cells have all left by the offers 200 to 203 is outside a window that starts at 210
-    depths = DepthWindow()
-    early = Frame(0, 0, 4, 4)
-    run(depths, early, 100, 110)
-    run(depths, Frame(0, 7, 40, 40), 1, 2, list(range(160, 200)))
-    depths.delivered(early, [200, 201, 202, 203])
-    late = Frame(0, 0, 2, 2)
-    bounds = run(depths, late, 210, 220, [300, 301])
-    assert pair(bounds.enq) == pair(bounds.deq) == (0, 0)
+    # first: no frame before it, so ENQ_DEPTH is 0; from its last beat (15) the other two may be charged, from
+    # 20 and 30, which makes 4, and neither is certain at 15
+    assert pair(bounds[0].enq) == (0, 0) and pair(bounds[0].deq) == (0, 4)
+    # second: first may be charged at 20 (2), third from 30 (4); first is certain from 80 and third from 100,
+    # but nothing is certain at the start of either window
+    assert pair(bounds[1].enq) == (0, 2) and pair(bounds[1].deq) == (0, 4)
+    # third: first and second (4) both may be charged at 30, neither is certain there
+    assert pair(bounds[2].enq) == (0, 4) and pair(bounds[2].deq) == (0, 4)
 
 
 def test_window_overtaken():
-    # early (4 cells, first beat at 100) waits in a lower priority while late (first beat at 150) is offered
-    # at 300: early may be charged from 100 and leaves nothing before its own offer, so both bounds reach 4,
-    # and a frame that arrives after late (at 250) counts in DEQ_DEPTH's window only
-    depths = DepthWindow()
+    # early (4 cells of queue 0, last beat at 101, certain from 166) waits in a lower priority while late
+    # (first beat at 200, last at 201) is offered at 300; a 30-beat packet of queue 5 comes between late and
+    # early on the host, so early's cells (beats 72 to 75) may leave only from the offers of beats 48 to 51,
+    # 316 to 319; after (3 cells, first beat at 250) may be charged from 250 and is certain only from 316;
+    # so the occupancy without late is 4 from 200, up to 7 from 250, and ENQ_DEPTH holds early alone
+    depths = DepthWindow(64)
+    early, late, after = Frame(0, 0, 4, 4), Frame(0, 0, 2, 2), Frame(0, 0, 3, 3)
+    middle = Frame(0, 5, 30, 30)
+    run(depths, Frame(0, 7, 40, 40), 1, 2, list(range(120, 160)))
+    run(depths, early, 100, 101)
+    run(depths, late, 200, 201)
+    run(depths, middle, 210, 211)
+    run(depths, after, 250, 251)
+    given = deliver(depths, late, [300, 301])
+    deliver(depths, middle, list(range(310, 340)))
+    deliver(depths, early, [400, 401, 402, 403])
+    deliver(depths, after, [404, 405, 406])
+    depths.flush()
+    assert pair(given[0].enq) == (4, 4) and pair(given[0].deq) == (4, 7)
+
+
+def test_window_released_before():
+    # early's cells leave from the offers 176 to 179 (24 beats before its own) and by 200 to 203, so a window
+    # that starts at 210 does not see it
+    depths = DepthWindow(64)
     early = Frame(0, 0, 4, 4)
-    late = Frame(0, 0, 2, 2)
-    after = Frame(0, 0, 3, 3)
     run(depths, early, 100, 110)
-    run(depths, late, 150, 160)
-    run(depths, after, 250, 260)
-    bounds = deliver(depths, late, [300, 301])
-    assert pair(bounds.enq) == (0, 4) and pair(bounds.deq) == (0, 7)
+    run(depths, Frame(0, 7, 40, 40), 1, 2, list(range(160, 200)))
+    deliver(depths, early, [200, 201, 202, 203])
+    given = run(depths, Frame(0, 0, 2, 2), 210, 220, [300, 301])
+    depths.flush()
+    assert pair(given[0].enq) == pair(given[0].deq) == (0, 0)
 
 
 def test_window_surplus():
     # a frame that is not IP, charged 144 and stored in 2 cells, offered at 30 and 31: from 25, the first
-    # beat of the next frame, it may hold all 144 until 30, when the surplus (latest 30) and its first cell are
-    # gone, leaving 1 until 31; the next frame's last beat is at 26, so DEQ_DEPTH's window starts there
-    depths = DepthWindow()
+    # beat of the next frame, it may hold all 144 until its surplus (by 30) and first cell (by 30) are gone at
+    # 31, leaving 1 until 32; the next frame's last beat is at 26, so DEQ_DEPTH's window starts there
+    depths = DepthWindow(64)
     other = Frame(0, 0, 144, 2)
     packet = Frame(0, 0, 2, 2)
     run(depths, other, 10, 20)
     run(depths, packet, 25, 26)
-    depths.delivered(other, [30, 31])
-    bounds = deliver(depths, packet, [40, 41])
-    assert pair(bounds.enq) == pair(bounds.deq) == (0, 144)
+    deliver(depths, other, [30, 31])
+    given = deliver(depths, packet, [40, 41])
+    depths.flush()
+    assert pair(given[0].enq) == pair(given[0].deq) == (0, 144)
 
 
 def test_window_rollback():
-    # a failed frame may keep its charge of 6 for ROLLBACK_CYCLES after its last beat, so a window from 40 to 50
-    # may include it; a frame arriving 3,000 cycles later cannot
-    depths = DepthWindow()
-    failed = Frame(0, 0, 6, 6, forwarded=False)
-    run(depths, failed, 10, 30)
-    bounds = run(depths, Frame(0, 0, 2, 2), 40, 45, [50, 51])
-    assert pair(bounds.enq) == pair(bounds.deq) == (0, 6)
-    bounds = run(depths, Frame(0, 0, 2, 2), 3000, 3005, [3010, 3011])
-    assert pair(bounds.enq) == pair(bounds.deq) == (0, 0)
+    # a failed frame (last beat at 30) keeps its charge of 6 until at most 94, so a window from 40 to 50 may
+    # include it, and a frame arriving after 95 cannot
+    depths = DepthWindow(64)
+    run(depths, Frame(0, 0, 6, 6, forwarded=False), 10, 30)
+    given = run(depths, Frame(0, 0, 2, 2), 40, 45, [50, 51])
+    later = run(depths, Frame(0, 0, 2, 2), 96, 100, [110, 111])
+    depths.flush()
+    assert pair(given[0].enq) == pair(given[0].deq) == (0, 6)
+    assert pair(later[0].enq) == pair(later[0].deq) == (0, 0)
 
 
 def test_window_fcs_cell():
-    # a packet of 61 bytes without a trailer is stored in 2 cells with 1 beat; its second cell leaves by the
-    # offer of the next host beat (60), so a window of 45 to 60 sees it at most until then
-    depths = DepthWindow()
-    short = Frame(0, 0, 2, 2)
-    run(depths, short, 10, 11, [40])
-    bounds = run(depths, Frame(0, 0, 1, 1), 45, 46, [60])
-    assert pair(bounds.enq) == pair(bounds.deq) == (0, 1)
+    # a packet of 61 bytes without a trailer is stored in 2 cells with 1 beat, offered at 40; both cells leave
+    # by that offer, so a window from 41 does not see them
+    depths = DepthWindow(64)
+    run(depths, Frame(0, 0, 2, 2), 10, 11, [40])
+    given = run(depths, Frame(0, 0, 1, 1), 41, 42, [60])
+    depths.flush()
+    assert pair(given[0].enq) == pair(given[0].deq) == (0, 0)
 
 
 def test_window_other_queues():
-    depths = DepthWindow()
+    depths = DepthWindow(64)
     run(depths, Frame(0, 1, 10, 10), 1, 2)
     run(depths, Frame(1, 0, 10, 10), 1, 2)
-    bounds = run(depths, Frame(0, 0, 2, 2), 5, 6, [40, 41])
-    assert pair(bounds.enq) == pair(bounds.deq) == (0, 0)
+    given = run(depths, Frame(0, 0, 2, 2), 5, 6, [40, 41])
+    depths.flush()
+    assert pair(given[0].enq) == pair(given[0].deq) == (0, 0)
 
 
 def test_window_from_model_outcomes():
     # three 1000-byte frames (16 cells each) behind a filler of 16 beats, decided by the model: its prefix sums
-    # are 0, 16 and 32, and each lies in the ENQ_DEPTH bounds, which hold the earlier frames only
+    # are 0, 16 and 32, and each lies in the ENQ_DEPTH bounds, whose top is the earlier frames' charges
     model = model_with_qps()
     model.write(regs.port_reg(0, regs.P_CFG), 7 << 1)
     depths = model.telem.depths
+    assert depths.decide_cycles == 64
     filler = model.receive(0, packets.with_fcs(packets.raw_l2(1020)))
     run(depths, filler, 1, 16, list(range(100, 116)))
     outcomes = []
@@ -286,9 +310,11 @@ def test_window_from_model_outcomes():
         outcomes.append(outcome)
     assert [outcome.enq_depth for outcome in outcomes] == [0, 16, 32]
     assert [depths.deq_exact(outcome, 900) for outcome in outcomes] == [32, 16, 0]
-    for outcome, offer in zip(outcomes, (900, 920, 940)):
-        bounds = deliver(depths, outcome, list(range(offer, offer + 16)))
-        assert bounds.enq.holds(outcome.enq_depth) and bounds.enq.high == outcome.enq_depth
+    given = [deliver(depths, outcome, list(range(offer, offer + 16)))
+             for outcome, offer in zip(outcomes, (900, 920, 940))]
+    depths.flush()
+    for outcome, entry in zip(outcomes, given):
+        assert entry[0].enq.holds(outcome.enq_depth) and entry[0].enq.high == outcome.enq_depth
 
 
 # the frame's own checks
@@ -324,11 +350,14 @@ def test_model_copy():
     run(depths, first, 10, 25)
     run(depths, second, 30, 45)
     clone = model.copy()
-    assert depths.frame(first) is not None and clone.telem.depths.frame(first) is None
-    copied = clone.telem.depths.queues[0][0].outcome
-    assert clone.telem.depths.frame(copied).charge == 16
-    bounds = deliver(clone.telem.depths, copied, list(range(100, 116)))
-    assert pair(bounds.deq) == (0, 16)
-    deliver(clone.telem.depths, clone.telem.depths.queues[0][1].outcome, list(range(120, 136)))
-    bounds = deliver(depths, first, list(range(200, 216)))
-    assert pair(bounds.deq) == (0, 16)
+    copies = clone.telem.depths
+    assert depths.frame(first) is not None and copies.frame(first) is None
+    copied = copies.queues[0][0].outcome
+    assert copies.frame(copied).charge == 16
+    given = deliver(copies, copied, list(range(100, 116)))
+    deliver(copies, copies.queues[0][1].outcome, list(range(120, 136)))
+    copies.flush()
+    assert pair(given[0].deq) == (0, 16)
+    given = deliver(depths, first, list(range(200, 216)))
+    depths.flush()
+    assert pair(given[0].deq) == (0, 16)
