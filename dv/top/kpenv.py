@@ -29,9 +29,10 @@ class CheckError(AssertionError):
 
 
 class HostTiming:
-    def __init__(self, end, offers):
+    def __init__(self, end, offers, quiet):
         self.end = end
         self.offers = offers
+        self.quiet = quiet
 
 
 def random_pause(rng, busy):
@@ -143,7 +144,10 @@ class KpEnv:
         # bounded, because an environment that puts its packets together itself never takes these
         self.host_timing = deque(maxlen=4096)
         self.host_timing_event = Event()
+        self.last_mac_beat = 0
+        self.quiet_beats = 0
         self.driver.frame_listeners.append(self._frame_end)
+        self.driver.beat_listeners.append(self._mac_beat)
 
         cocotb.start_soon(self._cycle_counter())
         cocotb.start_soon(self._host_monitor())
@@ -160,6 +164,8 @@ class KpEnv:
         self.errors.append(text)
 
     def check(self):
+        # the last packets' bounds wait for host beats that will not come
+        self.model.telem.depths.flush()
         if self.errors:
             raise CheckError(f"{len(self.errors)} check failures, first: {self.errors[0]}")
 
@@ -200,7 +206,9 @@ class KpEnv:
             while self.host_timing and self.host_timing[0].end < end:
                 self.host_timing.popleft()
             if self.host_timing and self.host_timing[0].end == end:
-                return self.host_timing.popleft().offers
+                timing = self.host_timing.popleft()
+                frame.quiet = timing.quiet
+                return timing.offers
             if attempt == 0:
                 self.host_timing_event.clear()
                 await First(self.host_timing_event.wait(), RisingEdge(self.dut.clk))
@@ -211,6 +219,7 @@ class KpEnv:
         dut = self.dut
         offers = []
         offered = False
+        quiet = 0
         while self.telem_check:
             await RisingEdge(dut.clk)
             if self.in_reset:
@@ -222,13 +231,17 @@ class KpEnv:
                 continue
             cycle = self.edge_index()
             if not offered:
+                if not offers:
+                    quiet = self.quiet_beats
                 offers.append(cycle)
                 offered = True
             if int(dut.host_tready.value):
                 offered = False
                 self.model.telem.enable.beat_accepted(cycle)
+                if cycle >= self.last_mac_beat + telem.DECIDE_CYCLES[self.num_ports]:
+                    self.quiet_beats += 1
                 if int(dut.host_tlast.value):
-                    self.host_timing.append(HostTiming(get_sim_time(), offers))
+                    self.host_timing.append(HostTiming(get_sim_time(), offers, quiet))
                     self.host_timing_event.set()
                     offers = []
 
@@ -281,14 +294,14 @@ class KpEnv:
         if meta != expected.meta:
             self.error(f"host packet on queue {key}: metadata {meta}, expected {expected.meta}")
         if self.telem_check:
-            self._telem_packet(getattr(frame, "offers", None), meta, data, expected)
+            self._telem_packet(getattr(frame, "offers", None), meta, data, expected, getattr(frame, "quiet", 0))
         self.model.delivered(expected.meta, expected.cells_used)
         if self.keep_delivered:
             self.delivered.append((meta, data))
         if meta.roce and self.credit_echo:
             self.credit_queue.append((meta.qpn, meta.gen, meta.cells))
 
-    def _telem_packet(self, offers, meta, data, expected):
+    def _telem_packet(self, offers, meta, data, expected, quiet=0):
         """The trailer against the enable each packet may sample and the depths the model gives."""
         telemetry = self.model.telem
         label = f"host packet {self.received} (port {meta.port}, queue {meta.aprio}, {meta.length} bytes)"
@@ -309,30 +322,39 @@ class KpEnv:
             return
 
         fields = telem.parse_trailer(data[meta.length:meta.length + telem.TRAILER_BYTES])
-        bounds = depths.bounds(expected, offers[0])
         exact = set(getattr(expected, "exact", ()))
         if self.telem_exact_deq:
             exact.add("deq")
-        stamp = telem.Stamp(meta, fields.enq, fields.deq, bounds, offers[0], outcome=expected)
+        stamp = telem.Stamp(meta, fields.enq, fields.deq, None, offers[0], outcome=expected)
         if "enq" in exact:
             stamp.enq_exact = telem.saturate(expected.enq_depth)
         if "deq" in exact:
             stamp.deq_exact = telem.saturate(depths.deq_exact(expected, offers[0]))
-        depths.delivered(expected, offers)
+            if quiet < telem.READ_AHEAD_BEATS:
+                self.error(f"{label}: an exact DEQ_DEPTH is asked for, but only {quiet} host beats were accepted "
+                           f"from {telem.DECIDE_CYCLES[self.num_ports]} cycles after the last MAC beat to its first "
+                           "beat")
         self.stamps.append(stamp)
 
         if fields.reserved:
             self.error(f"{label}: trailer reserved bits 0x{fields.reserved:x}")
-        for name, seen, window, wanted in (("ENQ_DEPTH", fields.enq, bounds.enq, stamp.enq_exact),
-                                           ("DEQ_DEPTH", fields.deq, bounds.deq, stamp.deq_exact)):
-            if not window.holds(seen):
-                self.error(f"{label}: {name} {seen} outside its window, {telem.saturate(window.low)} to "
-                           f"{telem.saturate(window.high)}")
+        for name, seen, wanted in (("ENQ_DEPTH", fields.enq, stamp.enq_exact),
+                                   ("DEQ_DEPTH", fields.deq, stamp.deq_exact)):
             if wanted is not None and seen != wanted:
                 self.error(f"{label}: {name} {seen}, the model gives exactly {wanted}")
-            if wanted is not None and not window.holds(wanted):
-                self.error(f"{label}: the model's exact {name} {wanted} is outside its own window "
-                           f"{window.low} to {window.high}")
+
+        def check_bounds(bounds):
+            stamp.bounds = bounds
+            for name, seen, window, wanted in (("ENQ_DEPTH", fields.enq, bounds.enq, stamp.enq_exact),
+                                               ("DEQ_DEPTH", fields.deq, bounds.deq, stamp.deq_exact)):
+                if not window.holds(seen):
+                    self.error(f"{label}: {name} {seen} outside its window, {telem.saturate(window.low)} to "
+                               f"{telem.saturate(window.high)}")
+                if wanted is not None and not window.holds(wanted):
+                    self.error(f"{label}: the model's exact {name} {wanted} is outside its own window "
+                               f"{window.low} to {window.high}")
+
+        depths.delivered(expected, offers, check_bounds)
 
         # the bytes before the trailer still make a frame that passes its checks, unless an uncorrectable
         # error leaves part of it undefined
@@ -345,6 +367,10 @@ class KpEnv:
             for check, detail in problems.items():
                 if check not in before:
                     self.error(f"{label}: {check} fails over bytes 0 to {meta.length - 1} ({detail})")
+
+    def _mac_beat(self, port, record, beat):
+        self.last_mac_beat = self.edge_index()
+        self.quiet_beats = 0
 
     def _frame_end(self, port, record, cycle):
         if record.outcome is not None:
@@ -656,6 +682,7 @@ class KpEnv:
                 self.error(f"drain: {self.pending()} packets still expected after {quiet_cycles} quiet cycles")
                 break
         await ClockCycles(self.dut.clk, 200)
+        self.model.telem.depths.flush()
 
     async def check_counters(self):
         for name, addr in self.model.counter_addrs():
