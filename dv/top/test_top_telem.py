@@ -35,8 +35,10 @@ def filler():
     return packets.roce_sized(FILLER_QPN, FILLER_LENGTH, tags=tag(FILLER_PCP))
 
 
-def both(record):
-    record.exact = {"enq", "deq"}
+def lone(record):
+    """A frame sent to an idle queue: its ENQ_DEPTH is exact, and its DEQ_DEPTH is held to a window with
+    nothing else of the queue in it."""
+    record.exact = {"enq"}
     return record
 
 
@@ -47,10 +49,10 @@ class TelemEnv(PortsEnv):
         super().__init__(dut, seed)
         self.offered = []
 
-    def _telem_packet(self, offers, meta, data, expected):
+    def _telem_packet(self, offers, meta, data, expected, quiet=0):
         if offers:
             self.offered.append((offers[0], meta.port, meta.telem))
-        super()._telem_packet(offers, meta, data, expected)
+        super()._telem_packet(offers, meta, data, expected, quiet)
 
     async def start(self, qpns=QPNS, telem_ports=None, shared_pool=14000, alpha=3, floor=32, port_regs=None,
                     queue_regs=None, global_regs=None):
@@ -83,9 +85,18 @@ class TelemEnv(PortsEnv):
             await ClockCycles(self.dut.clk, 32)
         self.host.clear_pause_generator()
 
-    async def settle(self, cycles=300):
+    async def settle(self, cycles=None):
+        """Every frame has left the MAC and, by default, has been decided."""
         await self.wait_idle()
-        await ClockCycles(self.dut.clk, cycles)
+        await ClockCycles(self.dut.clk, cycles or telem.DECIDE_CYCLES[self.num_ports] + 100)
+
+    def mark_drain(self):
+        """Asks for the exact dequeue depth of every packet still on its way, but the filler's, whose first
+        beat was offered before the queue was filled."""
+        for queue in self.expected.values():
+            for outcome in queue:
+                if outcome.meta.qpn != FILLER_QPN:
+                    outcome.exact.add("deq")
 
     def summary(self, start, name):
         stamps = self.stamps[start:]
@@ -151,7 +162,7 @@ async def trailer_per_port_and_length(dut):
                 for index in range(max(len(frames) for frames in kinds)):
                     for port in range(ports):
                         if index < len(kinds[port]):
-                            both(env.queue_frame(kinds[port][index], port))
+                            lone(env.queue_frame(kinds[port][index], port))
                     await env.wait_idle()
                     while env.pending():
                         await ClockCycles(dut.clk, 16)
@@ -167,6 +178,9 @@ async def trailer_per_port_and_length(dut):
             if (stamp.enq, stamp.deq) != (0, 0):
                 env.error(f"lone packet of {stamp.meta.length} bytes on port {stamp.meta.port}: depths "
                           f"{stamp.enq} and {stamp.deq}, 0 and 0 expected")
+            if stamp.bounds is None or stamp.bounds.enq.high or stamp.bounds.deq.high:
+                env.error(f"packet of {stamp.meta.length} bytes on port {stamp.meta.port} is not alone in its "
+                          f"window: {stamp.bounds}")
         classes = {stamp.meta.length for stamp in stamps}
         if classes != set(LENGTHS):
             env.error(f"stamped lengths {sorted(classes)}")
@@ -198,9 +212,8 @@ async def fill_and_drain(env, rng, count, non_ip, busy):
             env.queue_frame(fill_frames(rng, port, index, non_ip), port)
     await env.settle()
     env.telem_exact_enq = False
-    env.telem_exact_deq = True
+    env.mark_drain()
     await env.release_output(rng, busy)
-    env.telem_exact_deq = False
 
 
 @cocotb.test()
@@ -254,9 +267,8 @@ async def one_cell_frames_and_prompt_pick(dut):
                 env.queue_frame(packets.roce_sized(QPNS[port], 60, psn=index), port)
         await env.settle()
         env.telem_exact_enq = False
-        env.telem_exact_deq = True
+        env.mark_drain()
         await env.release_output()
-        env.telem_exact_deq = False
         stamps = env.summary(start, "one-cell frames")
         for port in range(ports):
             depths = [(stamp.enq, stamp.deq) for stamp in stamps
@@ -269,13 +281,13 @@ async def one_cell_frames_and_prompt_pick(dut):
         for index in range(24):
             length = rng.choice((60, 61, 64, 100, 127, 128, 500, 1500))
             for port in range(ports):
-                both(env.queue_frame(packets.raw_l2(length, seed=index), port))
+                lone(env.queue_frame(packets.raw_l2(length, seed=index), port))
             await env.wait_idle()
             while env.pending():
                 await RisingEdge(dut.clk)
-        lone = env.summary(middle, "lone frames that are not IP")
-        if any((stamp.enq, stamp.deq) != (0, 0) for stamp in lone):
-            env.error(f"lone frames that are not IP: depths {[(stamp.enq, stamp.deq) for stamp in lone][:8]}")
+        picked = env.summary(middle, "lone frames that are not IP")
+        if any((stamp.enq, stamp.deq) != (0, 0) for stamp in picked):
+            env.error(f"lone frames that are not IP: depths {[(stamp.enq, stamp.deq) for stamp in picked][:8]}")
 
         # back to back with the host free, held to their windows only
         env.host.set_pause_generator(random_pause(rng, 0.2))
@@ -320,9 +332,8 @@ async def override_to_idle_priority(dut):
                                     port)
             await env.settle()
             env.telem_exact_enq = False
-            env.telem_exact_deq = True
+            env.mark_drain()
             await env.release_output(rng, busy)
-            env.telem_exact_deq = False
         stamps = env.summary(start, "override")
         for stamp in stamps:
             if stamp.meta.qpn in moved and (stamp.meta.qprio, stamp.meta.aprio) != (5, 0):
@@ -374,9 +385,8 @@ async def queue_near_global_cap(dut):
         env.log.info("%d frames admitted, %d cells charged, %d cap drops", len(records) - 1, charged, cap)
         if cap != 1 or charged + 2 + records[0].outcome.meta.cells <= CAP_CELLS:
             env.error(f"the last frame is not a clear cap drop: {cap} drops with {charged} cells charged")
-        env.telem_exact_deq = True
+        env.mark_drain()
         await env.release_output()
-        env.telem_exact_deq = False
         await env.finish_ports(qpns=QPNS[:env.num_ports])
 
         stamps = [stamp for stamp in env.summary(start, "near the cap") if stamp.meta.qpn == QPNS[0]]
@@ -409,7 +419,7 @@ async def uncorrectable_error_stamped(dut):
             victim = packets.roce(QPNS[port], psn=2, payload=victim_payload(port, 1500))
             victims.append(env.queue_frame(victim, port))
             env.queue_frame(packets.roce_sized(QPNS[port], 700, psn=3), port)
-        await env.settle(200)
+        await env.settle()
         env.telem_exact_enq = False
 
         record = victims[0]
@@ -430,9 +440,8 @@ async def uncorrectable_error_stamped(dut):
             env.model.global_stats["ECC_UNCORRECTABLE"] += 1
             env.model.int_status |= 1 << regs.INT_ECC_UNCORRECTABLE
 
-        env.telem_exact_deq = True
+        env.mark_drain()
         await env.release_output()
-        env.telem_exact_deq = False
         await env.finish_ports(qpns=QPNS[:ports])
         stamps = env.summary(start, "uncorrectable error")
         flagged = [stamp for stamp in stamps if stamp.meta.ecc]
@@ -487,9 +496,8 @@ async def ce_rewrite_stamped(dut):
                 psn += 1
         await env.settle()
         env.telem_exact_enq = False
-        env.telem_exact_deq = True
+        env.mark_drain()
         await env.release_output()
-        env.telem_exact_deq = False
         await env.finish_ports(qpns=QPNS[:ports])
         stamps = env.summary(start, "CE rewrite")
         marked = [stamp for stamp in stamps if stamp.meta.mark]
@@ -523,9 +531,8 @@ async def qp_removed_while_buffered(dut):
         for port in range(ports):
             env.queue_frame(packets.roce_sized(QPNS[port], 400, psn=99), port)
         await env.settle()
-        env.telem_exact_deq = True
+        env.mark_drain()
         await env.release_output()
-        env.telem_exact_deq = False
         await env.finish_ports(qpns=QPNS[:ports])
         stamps = [stamp for stamp in env.summary(start, "removed QP") if stamp.meta.qpn in QPNS]
         if len(stamps) != 10 * ports or any(stamp.meta.psn == 99 for stamp in stamps):
@@ -583,12 +590,11 @@ async def storm_drop_mode(dut):
             for index in range(2):
                 dropped.append(env.queue_frame(packets.roce_sized(QPNS[port], 300, psn=10 + index,
                                                                   tags=tag(prio)), port))
-        await env.settle(100)
+        await env.settle()
         if any(record.outcome.reason != "DROPMODE" for record in dropped):
             env.error(f"the model gives {[record.outcome.reason for record in dropped]} in drop mode")
-        env.telem_exact_deq = True
+        env.mark_drain()
         await env.release_output()
-        env.telem_exact_deq = False
         await ClockCycles(dut.clk, 300)
         status = await env.read(regs.INT_STATUS)
         if not status >> regs.INT_STORM & 1:
@@ -689,7 +695,7 @@ async def reset_in_mid_traffic(dut):
             await env.telem_enable(port, 1)
         for index in range(6):
             for port in range(ports):
-                both(env.queue_frame(packets.roce_sized(QPNS[port], rng.randint(60, 1500), psn=200 + index), port))
+                lone(env.queue_frame(packets.roce_sized(QPNS[port], rng.randint(60, 1500), psn=200 + index), port))
             await env.wait_idle()
             while env.pending():
                 await ClockCycles(dut.clk, 16)
