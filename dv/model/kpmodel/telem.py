@@ -15,6 +15,8 @@ TRAILER_BYTES = 4
 CELL_BYTES = 64
 DEPTH_BITS = 14
 DEPTH_MAX = (1 << DEPTH_BITS) - 1
+# cells that the host output holds read ahead of host_tready
+HOST_STAGE_CELLS = 16
 # a cell is read no earlier than the offer of the host beat this many beats ahead of its own
 READ_AHEAD_BEATS = 24
 # cycles after a frame's last beat by which it is decided, and a failed frame's charge released, by build
