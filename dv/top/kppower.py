@@ -302,7 +302,7 @@ class PowerEnv(DrivenEnv):
         return self.monitor
 
     async def bring_up(self, shared_pool=14000, alpha=3, floor=32, ports=None, qpns=QPNS, sleep_idle=SLEEP_IDLE_US,
-                       reset=True):
+                       reset=True, telem=False):
         if reset:
             await self.reset()
         await self.wait_init()
@@ -315,7 +315,17 @@ class PowerEnv(DrivenEnv):
         await self.write(regs.COMMIT, 1)
         for qpn in qpns:
             await self.qp_install(qpn)
+        if telem:
+            for port in range(self.num_ports):
+                await self.telem_enable(port, 1)
         await self.enable_ports((1 << self.num_ports) - 1 if ports is None else ports)
+
+    def check_stamped(self):
+        """With TELEM.EN set on every port before the traffic, every packet carries a trailer."""
+        self.log.info("%d of %d packets stamped", len(self.stamps), self.received)
+        if len(self.stamps) != self.received:
+            self.error(f"{len(self.stamps)} of {self.received} packets carry a trailer with TELEM.EN set on every "
+                       f"port")
 
     async def bank_status(self):
         status = await self.read(regs.STATUS)

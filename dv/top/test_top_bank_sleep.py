@@ -19,9 +19,9 @@ BURST_MIX = ((0, 20), (1024, 20), (4096, 60))
 BURST_CELLS = 15200
 
 
-@cocotb.test()
-async def low_occupancy_sleep(dut):
-    """Line-rate traffic with the host stalled and released so the buffer stays below a quarter full."""
+async def low_occupancy(dut, telem=False):
+    """Line-rate traffic with the host stalled and released so the buffer stays below a quarter full, with
+    TELEM.EN set on every port when telem is."""
     env = PowerEnv(dut, 711)
     maker = FrameMaker(random.Random(711))
     sources = [PacedSource(env, port, LINE_GBPS[env.num_ports], maker) for port in range(env.num_ports)]
@@ -31,7 +31,7 @@ async def low_occupancy_sleep(dut):
         env.driver.set_source(port, source)
 
     async def body():
-        await env.bring_up()
+        await env.bring_up(telem=telem)
         monitor = env.attach_monitor()
         await env.wait_banks_asleep()
         monitor.watch_sleep(SLEEP_FLOOR)
@@ -69,9 +69,23 @@ async def low_occupancy_sleep(dut):
         env.log.info("peak BUF_USED %d of %d cells", peak_used, NUM_CELLS)
         if peak_used <= BANK_CELLS:
             env.error(f"peak BUF_USED {peak_used}: the test never needed a second bank")
+        if telem:
+            env.check_stamped()
         await env.finish(qpns=QPNS)
 
     await watchdog(body(), 600000)
+
+
+@cocotb.test()
+async def low_occupancy_sleep(dut):
+    """Line-rate traffic with the host stalled and released so the buffer stays below a quarter full."""
+    await low_occupancy(dut)
+
+
+@cocotb.test()
+async def low_occupancy_sleep_telem(dut):
+    """The same traffic with TELEM.EN set on every port, so that every packet carries a trailer."""
+    await low_occupancy(dut, telem=True)
 
 
 @cocotb.test()

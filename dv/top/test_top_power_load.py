@@ -19,11 +19,12 @@ PFC_PERIOD = 3000
 PFC_PAUSE_CYCLES = (200, 900)
 
 
-async def tenth_load(dut, seed, pause_frames=False):
+async def tenth_load(dut, seed, pause_frames=False, telem=False):
     """Runs every port at a tenth of its line rate with the host draining; returns the gated fraction.
 
     With pause_frames, pause reception is on for every priority and each port also receives a PFC frame every
-    PFC_PERIOD cycles, whose times are checked on tx_pause."""
+    PFC_PERIOD cycles, whose times are checked on tx_pause. With telem, TELEM.EN is set on every port before the
+    traffic."""
     env = PowerEnv(dut, seed)
     maker = FrameMaker(random.Random(seed))
     sources = [PacedSource(env, port, LINE_GBPS[env.num_ports] * LOAD_SHARE, maker) for port in range(env.num_ports)]
@@ -37,7 +38,7 @@ async def tenth_load(dut, seed, pause_frames=False):
         env.driver.set_source(port, feed)
 
     pauses = watch_tx_pause(env) if pause_frames else None
-    await env.bring_up()
+    await env.bring_up(telem=telem)
     if pause_frames:
         await enable_pause_reception(pauses)
     monitor = env.attach_monitor()
@@ -74,6 +75,8 @@ async def tenth_load(dut, seed, pause_frames=False):
             env.error(f"a port received no PFC frame: {sent}")
         if len(pauses.acted) != sum(sent):
             env.error(f"{sum(sent)} PFC frames sent, {len(pauses.acted)} loaded the timer model")
+    if telem:
+        env.check_stamped()
     if not total:
         env.error("the monitor counted no register-bit cycle in the window")
     if not frames:
@@ -93,3 +96,9 @@ async def tenth_load_gated_fraction(dut):
 async def tenth_load_with_pause_frames(dut):
     """The same load with pause reception on every priority and a PFC frame per port every few thousand cycles."""
     await watchdog(tenth_load(dut, 701, pause_frames=True), 400000)
+
+
+@cocotb.test()
+async def tenth_load_telem(dut):
+    """The same load with TELEM.EN set on every port, so that every packet carries a trailer."""
+    await watchdog(tenth_load(dut, 701, telem=True), 400000)

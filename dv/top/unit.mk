@@ -164,6 +164,28 @@ top_kp4_port_gating.SOURCES := rtl/kp4.f
 top_kp4_port_gating.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_port_gating.MODULE := test_top_port_gating
 
+# the tenth load and the low-occupancy sleep case again with TELEM.EN set on every port, each a case of its
+# module that the declarations above leave out
+POWER_TELEM_TESTS := power_load bank_sleep
+TESTS += $(foreach test,$(POWER_TELEM_TESTS),top_$(test)_telem top_kp4_$(test)_telem)
+
+$(foreach test,$(POWER_TELEM_TESTS),$(eval top_$(test)_telem.TOP := kp_top))
+$(foreach test,$(POWER_TELEM_TESTS),$(eval top_$(test)_telem.SOURCES := rtl/kp1.f))
+$(foreach test,$(POWER_TELEM_TESTS),$(eval top_$(test)_telem.PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(POWER_TELEM_TESTS),$(eval top_$(test)_telem.MODULE := test_top_$(test)))
+$(foreach test,$(POWER_TELEM_TESTS),$(eval top_kp4_$(test)_telem.TOP := kp_top))
+$(foreach test,$(POWER_TELEM_TESTS),$(eval top_kp4_$(test)_telem.SOURCES := rtl/kp4.f))
+$(foreach test,$(POWER_TELEM_TESTS),$(eval top_kp4_$(test)_telem.PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(POWER_TELEM_TESTS),$(eval top_kp4_$(test)_telem.MODULE := test_top_$(test)))
+top_power_load.FILTER.verilator := ^(?!.*[.]tenth_load_telem\b)
+top_kp4_power_load.FILTER.verilator := ^(?!.*[.]tenth_load_telem\b)
+top_power_load_telem.FILTER.verilator := [.]tenth_load_telem\b
+top_kp4_power_load_telem.FILTER.verilator := [.]tenth_load_telem\b
+top_bank_sleep.FILTER.verilator := ^(?!.*[.]low_occupancy_sleep_telem\b)
+top_kp4_bank_sleep.FILTER.verilator := ^(?!.*[.]low_occupancy_sleep_telem\b)
+top_bank_sleep_telem.FILTER.verilator := [.]low_occupancy_sleep_telem\b
+top_kp4_bank_sleep_telem.FILTER.verilator := [.]low_occupancy_sleep_telem\b
+
 # the scan enable holding every clock gate open, then a reset and checked traffic, on both builds
 TESTS += top_scan top_kp4_scan
 top_scan.TOP := kp_top
@@ -179,7 +201,7 @@ top_kp4_scan.MODULE := test_top_scan
 # gate tables. Each passes the digest of the RTL it compiles, which the monitor
 # compares with the digest in the table, and a failed digest reads as 0.
 CG_MONITOR_TESTS := top_power_load top_bank_sleep top_kp4_power_load top_kp4_bank_sleep top_kp4_port_gating \
-  top_scan top_kp4_scan
+  top_scan top_kp4_scan top_power_load_telem top_bank_sleep_telem top_kp4_power_load_telem top_kp4_bank_sleep_telem
 $(foreach test,$(CG_MONITOR_TESTS),$(eval $(test).SOURCES += dv/checkers/kp_cg_monitor.sv))
 CG_LISTS := $(sort $(foreach test,$(CG_MONITOR_TESTS),$(firstword $($(test).SOURCES))))
 $(foreach list,$(CG_LISTS),$(eval CG_DIGEST.$(list) := $$(or $$(shell $$(PYTHON) dv/checkers/cg_table.py --digest $(list)),0)))
