@@ -211,7 +211,7 @@ class TelemEnv(PortsEnv):
         for listener in self.received_listeners:
             listener(record)
 
-    def _telem_packet(self, offers, meta, data, expected):
+    def _telem_packet(self, offers, meta, data, expected, *extra):
         after = self.drain_exact_after
         if offers and after is not None and offers[0] > after and (meta.port, meta.aprio) in self.drain_queues:
             expected.exact.add("deq")
@@ -220,7 +220,7 @@ class TelemEnv(PortsEnv):
             self.either += 1
         if not meta.telem:
             self.plain += 1
-        super()._telem_packet(offers, meta, data, expected)
+        super()._telem_packet(offers, meta, data, expected, *extra)
 
 
 class RandomTelem:
@@ -440,6 +440,7 @@ class RandomTelem:
     def stimulus_figures(self):
         env = self.env
         stamps = env.stamps
+        bounded = [stamp for stamp in stamps if stamp.bounds is not None]
         lengths = [stamp.meta.length for stamp in stamps]
         return {
             "packets": env.received,
@@ -452,10 +453,12 @@ class RandomTelem:
             "one beat of 64 bytes": sum(1 for length in lengths if length == 60),
             "non-IP stamped": sum(1 for stamp in stamps if stamp.outcome.record.kind in NON_IP),
             "override stamped": sum(1 for stamp in stamps if stamp.meta.qprio != stamp.meta.aprio),
-            "wide ENQ windows": sum(1 for stamp in stamps if stamp.bounds.enq.high - stamp.bounds.enq.low >=
+            "wide ENQ windows": sum(1 for stamp in bounded if stamp.bounds.enq.high - stamp.bounds.enq.low >=
                                     WIDE_WINDOW),
-            "wide DEQ windows": sum(1 for stamp in stamps if stamp.bounds.deq.high - stamp.bounds.deq.low >=
+            "wide DEQ windows": sum(1 for stamp in bounded if stamp.bounds.deq.high - stamp.bounds.deq.low >=
                                     WIDE_WINDOW),
+            "ENQ windows of one value": sum(1 for stamp in bounded if stamp.bounds.enq.exact()),
+            "DEQ windows of one value": sum(1 for stamp in bounded if stamp.bounds.deq.exact()),
             "ENQ exact": sum(1 for stamp in stamps if stamp.enq_exact is not None),
             "ENQ exact above 0": sum(1 for stamp in stamps if stamp.enq_exact),
             "DEQ exact": sum(1 for stamp in stamps if stamp.deq_exact is not None),
