@@ -921,40 +921,56 @@ Results
 -------
 
 Both builds were laid out whole with ``make pnr-kp1`` and ``make pnr-kp4``
-from the netlists of the synthesis table above (the RTL with PFC reception),
-with ``NUM_CORES`` at 4, both at once on an 8-core machine that the tests and
-the gate-level runs also used. The figures come from ``syn/pnr_check.py``
-over the flow's final reports, with propagated clocks and extracted
-parasitics.
+from the netlists of the synthesis table above (the RTL with the bank access
+stage, the own-address flag and queue-depth telemetry, commit f630e8a), with
+``NUM_CORES`` at 4, both at once on an 8-core machine that tests also used.
+The figures come from ``syn/pnr_check.py`` over the flow's final reports,
+with propagated clocks and extracted parasitics.
 
 ==========================  ====================  ====================
 Figure                      KP1                   KP4
 ==========================  ====================  ====================
-Standard cells, macros      280,757, 226          418,589, 300
-Die (um)                    1,089.7 square        1,122.6 square
-Signal nets left unrouted   0 of 301,596          0 of 454,687
+Standard cells, macros      287,496, 234          424,457, 308
+Die (um)                    1,115.3 square        1,148.1 square
+Signal nets left unrouted   0 of 308,535          0 of 460,518
 Router DRC violations       0                     0
-Setup WNS, slow corner      453.55 ps             1.91 ps
-Hold WNS, slow corner       45.01 ps              50.29 ps
-Setup WNS, fast corner      1,589.91 ps           1,186.90 ps
-Hold WNS, fast corner       24.02 ps              24.43 ps
-Hold buffers, clock tree    6,574, 23,064,        7,905, 26,893,
-stage, global routing and   6,109                 2,997
-the route repair
-Cells resized by the route  0 for setup, 372 for  45 for setup, 1,721
-repair                      hold                  for hold
+Setup WNS, slow corner      613.06 ps             519.68 ps
+Hold WNS, slow corner       51.80 ps              44.12 ps
+Setup WNS, fast corner      1,613.51 ps           1,545.02 ps
+Hold WNS, fast corner       24.79 ps              15.19 ps
+Worst setup path, slow      a descriptor memory's a headroom count to
+corner                      write buffer count    the shared total in
+                            to its macro,         the decision stage,
+                            ``u_link.u_queue``    ``u_admission.u_admit``
+Worst hold path, fast       the enqueue depth     a cell of a port's
+corner                      stages,               accumulator to its
+                            ``u_admission``       cell queue macro,
+                                                  ``u_ingress``
 Ports without a delay       none but ``clk``      none but ``clk``
 Unconstrained endpoints     none but the first    none but the first
                             register of the       register of the
                             ``qreqn``             ``qreqn``
                             synchronizer          synchronizer
-Wall time of the flow       15 min 19 s           19 min 20 s
+Wall time of the flow       49 min                53 min
 Verdict                     passes                passes
 ==========================  ====================  ====================
 
-Both layouts pass: every net routed, no router DRC violation, and no negative
-setup or hold slack at either corner, with recovery and removal timed. Each
-is the second layout of its netlist. The first, with the route repair as it
+Both layouts pass at their first attempt: every net routed, no router DRC
+violation, and no negative setup or hold slack at either corner, with
+recovery and removal timed. The path from a bank's awake flag through the
+write bank choice to the address pins of a data bank macro, which the KP4
+layout of release 1.1 met by 1.91 ps and only after the setup repair on the
+routed wires, now ends at the bank access stage (Bank access stage) and is
+not among the worst paths of either layout. The flow ran about three times
+as long as the layouts of release 1.1 because the machine was loaded by other
+work. The layouts of release 1.1 are described below.
+
+Release 1.1 layouts
+^^^^^^^^^^^^^^^^^^^
+
+The layouts of the RTL with PFC reception gave KP1 setup 453.55 ps and hold
+45.01 ps at the slow corner, and KP4 setup 1.91 ps and hold 50.29 ps, each
+the second layout of its netlist. The first, with the route repair as it
 was before the setup step, gave the same KP1 figures, and KP1's second layout
 wrote the same routed netlist to the byte, because its routed wires left no
 setup path to repair. The first KP4 layout missed setup by 14.77 ps at the
@@ -964,8 +980,7 @@ the awake flag of another bank's RAM wrapper through the write bank choice.
 Its last repair after global routing had left that path 234.09 ps short on
 the global-route parasitics, and it met hold and every other check. The
 setup step of the route repair was tried on a copy before the second layout
-(Post-route setup trial). The 1.91 ps of the second KP4 layout leaves no room
-on that path, and it is listed in the README's known issues.
+(Post-route setup trial).
 
 The previous release's KP4 layout was the second of its netlist. The first,
 with ``PLACE_DENSITY`` at 0.60, ended detailed routing with 26 violations on M4 to
