@@ -197,6 +197,11 @@ async def mixed_traffic(dut):
         await env.bring_up(qpns=QPNS[:ports], port_regs=port_regs, global_regs=global_regs,
                            queue_regs=queue_regs, floor=0)
         roles = [pause_roles(port) for port in range(ports)]
+
+        # telemetry trailers on the even ports only
+        stamped_ports = [port for port in range(ports) if port % 2 == 0]
+        for port in stamped_ports:
+            await env.telem_enable(port, 1)
         for port in range(ports):
             await env.rx.write_enable(port, rx_enables(roles[port]))
 
@@ -274,6 +279,12 @@ async def mixed_traffic(dut):
                     env.error(f"port {port}: the model counts {stats[name]} in {name}, the frames sent give {count}")
             env.log.info("port %d: tx_pause rises %s", port,
                          {prio: len(env.nic.rises[port][prio]) for prio in range(PRIOS) if env.nic.rises[port][prio]})
+        stamps = [sum(1 for stamp in env.stamps if stamp.meta.port == port) for port in range(ports)]
+        env.log.info("stamped packets by port: %s", stamps)
+        for port in range(ports):
+            if (port in stamped_ports) != (stamps[port] > 0):
+                env.error(f"port {port}: {stamps[port]} stamped packets with TELEM.EN "
+                          f"{int(port in stamped_ports)}")
         control_packets = [data for _, data in env.delivered if data[12:14] == b"\x88\x08"]
         if control_packets:
             env.error(f"{len(control_packets)} host packets carry EtherType 0x8808")
