@@ -569,19 +569,18 @@ build is taken whole in one run.
 ==========  ==========  =========  ==============================
 Netlist     Result      Wall time  Target
 ==========  ==========  =========  ==============================
-KP1         equivalent  103 s      ``make equiv-kp1``
-KP4         equivalent  214 s      ``make equiv-kp4``
-KP1 routed  equivalent  128 s      ``make equiv-routed-kp1``
-KP4 routed  equivalent  220 s      ``make equiv-routed-kp4``
+KP1         equivalent  418 s      ``make equiv-kp1``
+KP4         equivalent  223 s      ``make equiv-kp4``
+KP1 routed  equivalent  121 s      ``make equiv-routed-kp1``
+KP4 routed  equivalent  211 s      ``make equiv-routed-kp4``
 ==========  ==========  =========  ==============================
 
 Every run ended with exit 0. The routed rows take the final netlist of the
 layout (``6_final.v``), with its clock tree, hold buffers and resized cells,
 against the same reference and stages, and the layout started from the very
-netlist of the row above it. Every row took the RTL with PFC reception
-(commit fb9776d). The KP1 routed row took the first KP1 layout, whose routed
-netlist the second layout wrote again to the byte. The macros compared at
-their pins number 226 in KP1 and 300 in KP4. The wall times were measured on
+netlist of the row above it. Every row took the RTL with the bank access
+stage and queue-depth telemetry (commit f630e8a). The macros compared at their
+pins number 234 in KP1 and 308 in KP4. The wall times were measured on
 an 8-core machine that the layouts, the tests and the gate-level runs kept
 loaded. With the control rule on, three KP1 runs of an
 earlier release had ended with no answer after 17 to 31 minutes.
@@ -612,19 +611,21 @@ frame on every port, after which the host drains every queue.
 =====  ==========================================  ==========  ==================
 Build  Result                                      Wall time   Target
 =====  ==========================================  ==========  ==================
-KP1    passed: 15 packets as the model, the ICRC   133 s       ``make gls-kp1``
+KP1    passed: 15 packets as the model, the ICRC   180 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
-       and one XON frame, 21,009 ns simulated
-KP4    passed: 57 packets as the model, the ICRC   196 s       ``make gls-kp4``
+       and one XON frame, 15 packets stamped
+KP4    passed: 57 packets as the model, the ICRC   382 s       ``make gls-kp4``
        drop of each port, 13 marks and 4 CNP
        requests, one XOFF and one XON frame on
-       each port, 34,722 ns simulated
+       each port, 15 and 14 packets stamped on
+       ports 0 and 2
 =====  ==========================================  ==========  ==================
 
-Both netlists were synthesized from the RTL with PFC reception, and the wall
-times are those of an 8-core machine that the layouts and the tests kept
-loaded. The test sends no MAC control frame, so it does not exercise PFC
-reception, which the equivalence checks cover in the netlists. The same
+Both netlists were synthesized from the RTL with the bank access stage and
+queue-depth telemetry, and the wall times are those of an 8-core machine that
+a CI run kept loaded. The test turns the telemetry trailer on for the even
+ports and checks that exactly their packets are stamped, and it sends eight
+control frames a port among the data frames (pause reception). The same
 test also runs on the RTL started from X, with the bound checkers and without
 the two-state option (``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``), and
 on the routed netlists (``make gls-routed-kp1`` and ``make gls-routed-kp4``,
@@ -633,11 +634,13 @@ below).
 =====  ==========================================  ==========  =========================
 Build  Result on the routed netlist                Wall time   Target
 =====  ==========================================  ==========  =========================
-KP1    passed: 15 packets as the model, the ICRC   220 s       ``make gls-routed-kp1``
-       drop, 4 marks, one XOFF and one XON frame
-KP4    passed: 57 packets as the model, the ICRC   325 s       ``make gls-routed-kp4``
+KP1    passed: 15 packets as the model, the ICRC   326 s       ``make gls-routed-kp1``
+       drop, 4 marks, one XOFF and one XON frame,
+       15 packets stamped
+KP4    passed: 57 packets as the model, the ICRC   518 s       ``make gls-routed-kp4``
        drop of each port, 13 marks, one XOFF and
-       one XON frame on each port
+       one XON frame on each port, 15 and 14
+       packets stamped on ports 0 and 2
 =====  ==========================================  ==========  =========================
 
 The routed netlists hold the clock tree, the hold buffers of the three
@@ -702,18 +705,19 @@ Each run samples the 18 outputs in 8,102 cycles after reset.
 =====================  ==========================================  ===========================
 Run                    Result                                      Target
 =====================  ==========================================  ===========================
-KP1 netlist from X     passed in 90 s                              ``make xstart-netlist-kp1``
-KP4 netlist from X     passed in 112 s                             ``make xstart-netlist-kp4``
+KP1 netlist from X     passed in 168 s                             ``make xstart-netlist-kp1``
+KP4 netlist from X     passed in 260 s                             ``make xstart-netlist-kp4``
 KP1 RTL from X         passed in 5 s                               ``make xstart-rtl-x-kp1``
-KP4 RTL from X         passed in 6 s                               ``make xstart-rtl-x-kp4``
+KP4 RTL from X         passed in 12 s                              ``make xstart-rtl-x-kp4``
 KP1 RTL, random        passed in 5 s                               ``make xstart-rtl-kp1``
 two-state start
-KP4 RTL, random        passed in 6 s                               ``make xstart-rtl-kp4``
+KP4 RTL, random        passed in 11 s                              ``make xstart-rtl-kp4``
 two-state start
 =====================  ==========================================  ===========================
 
-Every run took the RTL with PFC reception, the netlist runs through the
-netlists above, with ``tx_pause`` among the outputs watched.
+Every run took the RTL with the bank access stage and queue-depth telemetry
+(commit f630e8a), the netlist runs through the netlists above, with
+``tx_pause`` among the outputs watched.
 
 Before the fixes both netlists and both RTL builds from X left ``host_tlast``
 unknown until the first packet left, because the last bit of the host output
