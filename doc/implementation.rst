@@ -942,13 +942,14 @@ Setup WNS, slow corner      613.06 ps             519.68 ps
 Hold WNS, slow corner       51.80 ps              44.12 ps
 Setup WNS, fast corner      1,613.51 ps           1,545.02 ps
 Hold WNS, fast corner       24.79 ps              15.19 ps
-Worst setup path, slow      a descriptor memory's a headroom count to
-corner                      write buffer count    the shared total in
-                            to its macro,         the decision stage,
-                            ``u_link.u_queue``    ``u_admission.u_admit``
+Worst setup path, slow      a descriptor          a headroom count to
+corner                      memory's write        the shared total in
+                            buffer count to its   the decision stage,
+                            macro, in             in ``u_admit``
+                            ``u_link``
 Worst hold path, fast       the enqueue depth     a cell of a port's
-corner                      stages,               accumulator to its
-                            ``u_admission``       cell queue macro,
+corner                      stages, in            accumulator to its
+                            ``u_admission``       cell queue macro, in
                                                   ``u_ingress``
 Ports without a delay       none but ``clk``      none but ``clk``
 Unconstrained endpoints     none but the first    none but the first
