@@ -1236,4 +1236,5 @@ alone were not checked. The placement density of the KP4 layout was not tried
 on its own before the whole layout. The clock-gate tables were written by the
 script of ``make cg-tables`` from the netlists of ``make synth-kp1`` and ``make
 synth-kp4``, not by the target itself, which synthesizes both builds again
-first. The gate-level traffic test sends no MAC control frame.
+first. The admission pipeline built alone was not synthesized on the RTL with
+telemetry, and no whole ``make test`` was run at a second seed on that RTL.
