@@ -1199,10 +1199,10 @@ as it is on main.
 ================  ============  =======  ============  =======
 Unit              Lines         Share    Branches      Share
 ================  ============  =======  ============  =======
-``kp_admission``  14 of 14      100.0 %  4 of 4        100.0 %
+``kp_admission``  22 of 22      100.0 %  6 of 6        100.0 %
 ``kp_admit``      274 of 274    100.0 %  94 of 94      100.0 %
-``kp_buf``        122 of 122    100.0 %  48 of 48      100.0 %
-``kp_csr_pm``     457 of 457    100.0 %  226 of 226    100.0 %
+``kp_buf``        145 of 145    100.0 %  56 of 56      100.0 %
+``kp_csr_pm``     465 of 465    100.0 %  228 of 228    100.0 %
 ``kp_ecn``        88 of 88      100.0 %  22 of 22      100.0 %
 ``kp_icrc``       346 of 346    100.0 %  127 of 127    100.0 %
 ``kp_ingress``    196 of 196    100.0 %  78 of 78      100.0 %
@@ -1211,12 +1211,12 @@ Unit              Lines         Share    Branches      Share
 ``kp_pfc``        89 of 89      100.0 %  28 of 28      100.0 %
 ``kp_pfc_rx``     50 of 50      100.0 %  14 of 14      100.0 %
 ``kp_qpctx``      186 of 186    100.0 %  75 of 75      100.0 %
-``kp_sched``      217 of 217    100.0 %  60 of 60      100.0 %
+``kp_sched``      255 of 255    100.0 %  82 of 82      100.0 %
 ``lib``           104 of 104    100.0 %  48 of 48      100.0 %
-whole             2713 of 2713  100.0 %  1100 of 1100  100.0 %
+whole             2790 of 2790  100.0 %  1134 of 1134  100.0 %
 ================  ============  =======  ============  =======
 
-All 174 cover points reached their minimum. The holes of the previous
+All 205 cover points reached their minimum. The holes of the previous
 release were closed by tests (the ingress abort after two cells, the ingress
 port disabled on a frame's last beat, a PFC refresh period shorter than a
 frame) and by removing logic that no input reaches (the zero fill of the
