@@ -67,6 +67,12 @@ Output                 Value after reset
 ``irq``                0
 =====================  ==========================================================
 
+A reset clears ``CARVE`` in the shadow and the active set, every
+``carve_used``, ``carve_port_used`` and ``shared_total``, and the
+``CARVE_ADMIT`` and ``CARVE_MISS`` counters. In the first cycle in which the
+register port accepts an access, ``CARVE``, ``CARVE_USED`` and ``SHARED_USED``
+read 0.
+
 Every port is disabled after reset (``CTRL.PORT_EN`` is 0). A disabled port
 accepts and discards whole frames. A port leaves reset out of sync with its MAC,
 and discards what it accepts until it has seen a frame boundary, as given under
@@ -170,6 +176,7 @@ Bits           Beat   Field
 80             first  arrived with CE
 81             first  marked CE by this block
 89:82          first  charged cells, the cell count that the credit return must give back
+                      (0 for a carved packet, see READ response carve)
 92:90          first  received priority (used for buffer accounting and PFC)
 93             first  the packet carries a telemetry trailer (see Queue-depth telemetry)
 94             any    zero
@@ -475,10 +482,18 @@ floor_used[q]         cells of queue q charged to its floor
 shared_used[q]        cells of queue q charged to the shared pool
 hdrm_used[q]          cells of queue q charged to its port's headroom
 hdrm_port_used[p]     sum of hdrm_used over the queues of port p
+carve_used[q]         cells of queue q charged to its port's carve
+carve_port_used[p]    sum of carve_used over the queues of port p
 shared_total          sum of shared_used over all queues
 charged_total         all charged cells
-occupancy[q]          floor_used + shared_used + hdrm_used of queue q
+occupancy[q]          floor_used + shared_used + hdrm_used + carve_used of queue q
+pfc_occupancy[q]      floor_used + shared_used + hdrm_used of queue q
 ====================  ==========================================================
+
+ECN marking, the telemetry trailer and every rule that names the occupancy use
+``occupancy[q]``. PFC generation and the storm watchdog use
+``pfc_occupancy[q]``, so cells charged to a carve never pause the partner. With
+every ``CARVE`` at 0 the two are equal.
 
 Checks
 ------
@@ -494,6 +509,10 @@ The checks run in this order, and the first that fails decides.
    returned to the free lists, and cells of failed frames as given under
    Release. The margin of 256 cells covers cells that can be written before
    their decision.
+#. The carve check applies to a READ response (see READ response carve). When
+   ``carve_port_used[p] + n <= CARVE[p]``, the frame is admitted to the carve
+   and no later check applies. Otherwise the frame goes on to the next check
+   and, while ``CARVE[p]`` is not zero, is counted in ``CARVE_MISS``.
 #. The QP credit limit applies to a RoCEv2 frame of a known QP whose limit is
    not zero. When ``qp_occupancy + n > limit``, a lossy frame is dropped
    (reason ``QPLIMIT``). A lossless frame is admitted, marked CE if it is ECT,
@@ -513,9 +532,9 @@ The checks run in this order, and the first that fails decides.
      a lossless frame raises the same cause.
 
 An admitted frame adds n to ``charged_total`` and, when it is RoCEv2 of a known
-QP, to the QP occupancy, which saturates at 32,767. It is counted in ``ADMIT``.
-Every drop in checks 2 to 5 is counted in the drop counter of its accounting
-queue and reason.
+QP and not carved, to the QP occupancy, which saturates at 32,767. It is counted
+in ``ADMIT``. Every drop in checks 2, 3, 5 and 6 is counted in the drop counter
+of its accounting queue and reason.
 
 Release
 -------
@@ -538,9 +557,92 @@ cells is therefore the same as k releases of one cell.
   not IP is charged ``ceil(MAX_FRAME / 64)``) has the surplus released in one
   operation when it is appended to its scheduling queue.
 
+Every release carries the carved bit of its packet. A release of a carved
+packet takes its k cells from ``carve_used`` of the queue and from
+``carve_port_used`` of the port, and from no other pool. A release of any other
+packet follows the order above and never touches the carve.
+
 In one cycle the releases of a queue are applied before a charge to it, and all
 charges and releases that reach a counter in that cycle are summed, so none is
 lost.
+
+READ response carve
+-------------------
+
+Each port can set aside ``CARVE`` cells for the READ responses that the NIC's
+own requester asked for. A frame is a READ response when it is RoCEv2 and its
+BTH opcode is 0x0D, 0x0E, 0x0F or 0x10 (RC RDMA READ response First, Middle,
+Last and Only). No other frame, and no response of another transport, is ever
+carved. With ``CARVE`` at 0 on a port, its frames are admitted exactly as
+without the carve, and nothing is counted in ``CARVE_MISS``.
+
+A READ response that passes checks 1 to 3 and fits the carve (check 4) is a
+carved packet. It is charged n to ``carve_used`` of its accounting queue, to
+``carve_port_used`` of its port and to ``charged_total``, and to no other pool.
+It skips the QP credit limit and the pool check, so it is never dropped for
+``QPLIMIT`` or ``POOL`` and never marked because of its QP limit. It is not
+charged to the QP occupancy, its host metadata gives a charged cell count of 0,
+and the host returns no credit for it. It is still judged by ECN marking on the
+occupancy of its queue and on the QP occupancy, may raise a CNP request, is
+counted in ``ADMIT`` and ``CARVE_ADMIT``, is scheduled by its QP's priority
+override like any packet, and is stamped by the telemetry trailer. A carved
+enqueue never makes its queue enter XOFF, and the release of a carved packet
+never makes it leave XOFF.
+
+A carved packet that fails its checks after admission has its whole charge
+released from the carve, and sends no QP uncharge (its QP occupancy was never
+charged, and nothing is counted in ``UNCH_GEN_MISMATCH`` for it). Its surplus,
+if any, is released from the carve too.
+
+A READ response that misses the carve is handled as any other frame from check
+5 on and charged as today, including to the QP occupancy. Drop mode, an unknown
+QP and the global cap drop READ responses like any frame, before the carve
+check, and are not counted as carve misses. Storm drop mode is therefore an
+exception to the carve's promise.
+
+The requester budgets with the charge rule of Classification. A READ response
+carries at most PMTU bytes of payload behind the IP, UDP, BTH and AETH headers
+and the ICRC, so with up to two VLAN tags, over IPv4 or IPv6, its charge is at
+most PMTU / 64 + 2 cells.
+
+=====  ===============================
+PMTU   Largest charge of one response
+=====  ===============================
+256    6 cells
+512    10 cells
+1024   18 cells
+2048   34 cells
+4096   66 cells
+=====  ===============================
+
+A READ of B bytes then takes at most ``ceil(B / PMTU) * (PMTU / 64 + 2)`` cells
+of the carve. A requester that issues a READ only when that amount, added to the
+amount of its outstanding READs, fits ``CARVE`` never has a response dropped
+while the sizing rule below holds, the host drains and no queue of the port is
+in drop mode. A response is outstanding from the issue of its READ until the
+host has received it. A duplicate response to a retried READ takes carve space
+like any other, so a retry counts as a new READ until the responses of the
+first attempt have reached the host or are known to be lost.
+
+The cap counts held cells on top of charged ones (check 3). Held cells are
+cells written for frames not yet decided, cells of dropped frames not yet
+returned to the free lists and cells of failed frames not yet released. Their
+number never exceeds ``H = 2 * NUM_PORTS * ceil(MAX_FRAME / 64)`` with the
+largest ``MAX_FRAME`` of the ports (290 cells in KP1 and 1,160 cells in KP4 at
+9,216 bytes). The promises of the carve and of the headroom sizing rule hold
+when ``SHARED_POOL`` plus every ``FLOOR``, ``HEADROOM`` and ``CARVE`` is at most
+``16384 - 256 - H``.
+
+Moving cells between the carve and another pool must be done in two commits:
+shrink one pool and commit, wait until its usage (``CARVE_USED`` for a carve,
+``SHARED_USED`` for the shared pool) is at or below the new size, then grow the
+other and commit again. A single commit that shrinks one pool and grows another
+overcommits the buffer until the old usage has drained, and in that time frames
+of any class, lossless and carved ones included, can be dropped by the global
+cap. Lowering or clearing ``CARVE`` alone is safe at any time. Carved packets
+already charged stay in the carve until they are released, so
+``carve_port_used`` can exceed ``CARVE`` until they drain, and every READ
+response of the port misses the carve while it does.
 
 QP context
 ==========
@@ -570,8 +672,8 @@ Clearing VALID removes the QP and keeps GEN, so a QP removed and installed again
 has a new generation.
 
 The QP occupancy counts cells charged to the QP and not yet returned by the
-host. It rises at admission and falls on a credit return, or when an admitted
-frame fails its checks (rollback). A credit return or rollback applies only when
+host. It rises at the admission of a frame that is not carved and falls on a
+credit return, or when such a frame fails its checks (rollback). A credit return or rollback applies only when
 the entry is valid, its tag matches and its generation equals the one carried,
 so operations for a removed QP never touch its successor.
 
@@ -837,11 +939,12 @@ reset                                        ``TELEM.EN`` returns to 0, buffered
 PFC generation
 ==============
 
-PFC state is kept per lossless queue. A queue enters XOFF when an admitted
-frame's charge takes its occupancy above ``FLOOR + XOFF``, or when any part of
-the charge goes to headroom. It leaves XOFF when it holds no headroom cells,
-its occupancy is below ``FLOOR + XON`` and no frame of the queue is being
-decided. A priority removed from ``CFG.LOSSLESS`` leaves XOFF, and so does a
+PFC state is kept per lossless queue and follows ``pfc_occupancy`` (Pools),
+which leaves out carved cells. A queue enters XOFF when an admitted frame's
+charge takes its ``pfc_occupancy`` above ``FLOOR + XOFF``, or when any part of
+the charge goes to headroom. A carved charge never does either. A queue leaves
+XOFF when it holds no headroom cells, its ``pfc_occupancy`` is below ``FLOOR +
+XON`` and no frame of the queue is being decided. A priority removed from ``CFG.LOSSLESS`` leaves XOFF, and so does a
 queue that the storm watchdog puts in drop mode.
 
 The XOFF state follows the counters with a lag, and the pool check under
@@ -897,7 +1000,8 @@ The storm watchdog is on when ``WATCHDOG_TIME`` is not zero. A queue that stays
 in XOFF for ``WATCHDOG_TIME`` microseconds with no cell read from it enters drop
 mode. It leaves XOFF (an XON is sent), its arrivals are dropped with reason
 ``DROPMODE``, ``STORM`` is counted and its interrupt cause is raised. Drop mode
-ends when the queue's occupancy reaches zero.
+ends when the queue's ``pfc_occupancy`` reaches zero. A carved cell read from
+the queue counts as a cell read for the watchdog.
 
 Headroom sizing
 ---------------
@@ -917,8 +1021,9 @@ stalled. For each lossless priority the allowance is
   ``2 * ceil(bytes / 85)`` cells.
 
 ``HEADROOM`` must be at least the sum of the allowances of the port's lossless
-priorities, and ``SHARED_POOL`` plus all floors and headroom must not exceed
-16,384 - 256 cells. With these settings no lossless frame is dropped.
+priorities, and ``SHARED_POOL`` plus all floors, headroom and carves must not
+exceed 16,384 - 256 - H cells, with H as given under READ response carve. With
+these settings no lossless frame is dropped.
 
 PFC reception
 =============
@@ -1122,6 +1227,7 @@ Offset   Name            Type  Reset     Fields
 0x070    TIME_US         RO    0         [15:0] microsecond time
 0x074    BUF_USED        RO    0         [14:0] cells not in a free list
 0x078    CHARGED         RO    0         [14:0] charged cells
+0x07C    SHARED_USED     RO    0         [14:0] shared_total, cells charged to the shared pool
 =======  ==============  ====  ========  ======================================================
 
 A QP command written while ``QP_CMD.BUSY`` is set is ignored. ``QP_DATA`` is
@@ -1150,6 +1256,8 @@ Offset   Name            Type  Reset       Fields
 0x04C    PFC_RX_PAUSE    RO    0           [7:0] the port's bits of ``tx_pause``
 0x050    PFC_RX_STUCK    W1C   0           [7:0] stuck pause status per priority
 0x054    TELEM           RW    0           [0] EN, telemetry trailer on the port's packets
+0x058    CARVE           RW    0           [13:0] READ response carve in cells, shadowed
+0x05C    CARVE_USED      RO    0           [13:0] carve_port_used, cells charged to the carve
 =======  ==============  ====  ==========  ===================================================
 
 ``DSCP_MAP`` resets so that every DSCP maps to its class selector (DSCP >> 3).
@@ -1157,6 +1265,10 @@ A read of ``PFC_RX_PAUSE`` returns ``tx_pause`` as it stood in one cycle
 between the acceptance of the read address and the rise of ``s_axil_rvalid``.
 A value written to ``MAX_FRAME`` above 16,320 is stored as 16,320 and one below
 64 as 64, so a frame never needs more than 255 cells and a runt is never cut.
+``CARVE`` is part of the shadowed set, so the carve check of every header event
+uses the ``CARVE`` of the one active set that the event is judged under.
+``CARVE_USED`` and ``SHARED_USED`` return the counter as it stood in one cycle
+between the acceptance of the read address and the rise of ``s_axil_rvalid``.
 
 Queue registers
 ---------------
@@ -1217,6 +1329,9 @@ i     Name                    Counts
 19    CTRL_DISCARD            control frames consumed without action
 20+i  PFC_RX_XOFF[i]          acted-on PFC frames with class-enable bit i set and a time
                               above zero for priority i, i from 0 to 7
+28    CARVE_ADMIT             READ responses admitted to the carve
+29    CARVE_MISS              READ responses that reached the carve check, did not fit
+                              and found ``CARVE`` not zero
 ====  ======================  ===========================================================
 
 Global counters are at ``0x2400 + 8 * i``.
@@ -1340,6 +1455,23 @@ a packet's admission decision and a release    the order is free: ENQ_DEPTH incl
 of its accounting queue in one cycle           release or not
 a ``TELEM`` write and the cycle a packet       the packet takes the old or the new value,
 samples it                                     whole
+a COMMIT that lowers or clears ``CARVE`` while  a decision judged under the old set stays
+a carved decision is in the admission          carved and charged to the carve; its cells
+pipeline                                       leave the carve when released, so
+                                               ``CARVE_USED`` may exceed ``CARVE`` until
+                                               they drain, and the port's READ responses
+                                               miss the carve meanwhile
+a release of carved cells and a carve charge   both applied and summed, none lost; the
+of one queue or port in one cycle              check of that cycle's decision sees the
+                                               release or not (the order is free), and a
+                                               charge decided in the next cycle sees both
+a rollback release of a carved packet and a    the order is free: the check sees the
+carve check of its port in one cycle           released cells or not; they are back in the
+                                               carve by the third cycle after the verdict
+two carved decisions of one port in back-to-   the second sees the first one's charge
+back cycles
+a carved and an ordinary decision of one       each sees the other's charge in the pools
+queue in back-to-back cycles                   that the other charged, and only there
 =============================================  =============================================
 
 Errors

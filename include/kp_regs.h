@@ -33,6 +33,7 @@
 #define KP_REG_TIME_US 0x0070u
 #define KP_REG_BUF_USED 0x0074u
 #define KP_REG_CHARGED 0x0078u
+#define KP_REG_SHARED_USED 0x007Cu
 
 /* port registers */
 #define KP_REG_PORT_BASE 0x1000u
@@ -53,6 +54,8 @@
 #define KP_REG_P_PFC_RX_PAUSE 0x004Cu
 #define KP_REG_P_PFC_RX_STUCK 0x0050u
 #define KP_REG_P_TELEM 0x0054u
+#define KP_REG_P_CARVE 0x0058u
+#define KP_REG_P_CARVE_USED 0x005Cu
 
 /* queue registers, all shadowed */
 #define KP_REG_P_PRIO_BASE 0x0100u
@@ -177,6 +180,12 @@
 #define KP_TT_DEQ_DEPTH_SHIFT 0
 #define KP_TT_DEPTH_MASK 0x3FFFu
 
+/* READ response carve: CARVE (shadowed) and CARVE_USED in cells; a carved
+ * packet has a charged cell count of 0 in its host metadata */
+#define KP_P_CARVE_MASK 0x00003FFFu
+#define KP_BTH_OP_READ_RESP_FIRST 0x0Du
+#define KP_BTH_OP_READ_RESP_ONLY 0x10u
+
 /* queue fields */
 #define KP_PP_ALPHA_MASK 0x0000000Fu
 
@@ -221,7 +230,9 @@
 #define KP_PS_PFC_RX_FRAMES 18
 #define KP_PS_CTRL_DISCARD 19
 #define KP_PS_PFC_RX_XOFF(prio) (20 + (prio))
-#define KP_PS_COUNT 28
+#define KP_PS_CARVE_ADMIT 28
+#define KP_PS_CARVE_MISS 29
+#define KP_PS_COUNT 30
 
 /* global counter index */
 #define KP_GS_HOST_PKTS 0

@@ -9,7 +9,12 @@ localparam KP_HE_IPV_LSB = 62;
 localparam KP_HE_L3OFF_LSB = 64;
 localparam KP_HE_ECN_LSB = 69;
 localparam KP_HE_CELLS_LSB = 71;
-localparam KP_HE_W = 79;
+localparam KP_HE_READRSP = 79;
+localparam KP_HE_W = 80;
+
+// rc read response opcodes, first to only
+localparam [7:0] KP_BTH_READ_RSP_FIRST = 8'h0D;
+localparam [7:0] KP_BTH_READ_RSP_ONLY = 8'h10;
 
 // ip version codes
 localparam [1:0] KP_IPV_NONE = 2'd0;
@@ -39,7 +44,8 @@ localparam KP_DEC_IPV_LSB = 80;
 localparam KP_DEC_L3OFF_LSB = 82;
 localparam KP_DEC_QPCHG = 87;
 localparam KP_DEC_ENQD_LSB = 88;
-localparam KP_DEC_W = 102;
+localparam KP_DEC_CARVE = 102;
+localparam KP_DEC_W = 103;
 
 // verdict, icrc to link
 localparam KP_VD_PORT_LSB = 0;
@@ -73,6 +79,16 @@ localparam KP_HM_TELEM = 93;
 localparam KP_HM_ECC = 95;
 localparam KP_HOST_USER_W = 96;
 
+// packet descriptor, the host metadata from the length field on, then the
+// fields the read pipeline and the releases need
+localparam KP_PD_META_LSB = 0;
+localparam KP_PD_META_W = KP_HM_META_W - KP_HM_LEN_LSB;
+localparam KP_PD_IPV_LSB = KP_PD_META_LSB + KP_PD_META_W;
+localparam KP_PD_L3OFF_LSB = KP_PD_IPV_LSB + 2;
+localparam KP_PD_ENQD_LSB = KP_PD_L3OFF_LSB + KP_L3OFF_W;
+localparam KP_PD_CARVE = KP_PD_ENQD_LSB + KP_DEPTH_W;
+localparam KP_PD_W = KP_PD_CARVE + 1;
+
 // read sideband, walker through the banks to the host output
 localparam KP_RS_FIRST = 0;
 localparam KP_RS_LAST = 1;
@@ -91,7 +107,8 @@ localparam KP_TT_W = 32;
 // release tag, echoed by the banks when a read is performed
 localparam KP_RL_PORT_LSB = 0;
 localparam KP_RL_APRIO_LSB = 2;
-localparam KP_RL_W = 5;
+localparam KP_RL_CARVE = 5;
+localparam KP_RL_W = 6;
 
 // credit return stream and qp credit operation
 localparam KP_CR_QPN_LSB = 0;

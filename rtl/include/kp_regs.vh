@@ -22,6 +22,7 @@ localparam [15:0] KP_REG_QP_CMD = 16'h006C;
 localparam [15:0] KP_REG_TIME_US = 16'h0070;
 localparam [15:0] KP_REG_BUF_USED = 16'h0074;
 localparam [15:0] KP_REG_CHARGED = 16'h0078;
+localparam [15:0] KP_REG_SHARED_USED = 16'h007C;
 
 // per-port block, port p at KP_REG_PORT_BASE + p * KP_REG_PORT_STRIDE
 localparam [15:0] KP_REG_PORT_BASE = 16'h1000;
@@ -41,6 +42,8 @@ localparam [15:0] KP_REG_P_PFC_RX_LIMIT = 16'h0048;
 localparam [15:0] KP_REG_P_PFC_RX_PAUSE = 16'h004C;
 localparam [15:0] KP_REG_P_PFC_RX_STUCK = 16'h0050;
 localparam [15:0] KP_REG_P_TELEM = 16'h0054;
+localparam [15:0] KP_REG_P_CARVE = 16'h0058;
+localparam [15:0] KP_REG_P_CARVE_USED = 16'h005C;
 localparam [15:0] KP_REG_P_PRIO_BASE = 16'h0100;
 localparam [15:0] KP_REG_P_PRIO_STRIDE = 16'h0020;
 localparam [15:0] KP_REG_PP_FLOOR = 16'h0000;

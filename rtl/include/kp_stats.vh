@@ -20,7 +20,9 @@ localparam KP_PS_DROP_OVERRUN = 17;
 localparam KP_PS_PFC_RX_FRAMES = 18;
 localparam KP_PS_CTRL_DISCARD = 19;
 localparam KP_PS_PFC_RX_XOFF = 20;
-localparam KP_PS_COUNT = 28;
+localparam KP_PS_CARVE_ADMIT = 28;
+localparam KP_PS_CARVE_MISS = 29;
+localparam KP_PS_COUNT = 30;
 
 // unit event widths per port, the ingress overflow last in its group
 localparam KP_IG_EV_W = 6;
@@ -28,6 +30,10 @@ localparam KP_IG_EV_OVERFLOW = 5;
 localparam KP_IC_EV_W = 3;
 localparam KP_AD_EV_W = 6;
 localparam KP_PF_EV_W = 2;
+// carve events per port, from the admission decision
+localparam KP_AD_CARVE_EV_W = 2;
+localparam KP_AD_CARVE_EV_ADMIT = 0;
+localparam KP_AD_CARVE_EV_MISS = 1;
 
 // global statistics
 localparam KP_GS_HOST_PKTS = 0;

@@ -400,6 +400,8 @@ module kp_parser (
         pa_he_data[KP_HE_L3OFF_LSB+:KP_L3OFF_W] <= pa_l3off_s2;
         pa_he_data[KP_HE_ECN_LSB+:2] <= pa_ecn_s2;
         pa_he_data[KP_HE_CELLS_LSB+:KP_PKT_CELLS_W] <= pa_cells_s2;
+        pa_he_data[KP_HE_READRSP] <= roce && (bth_opcode >= KP_BTH_READ_RSP_FIRST) &&
+            (bth_opcode <= KP_BTH_READ_RSP_ONLY);
       end
     end
   end
