@@ -231,9 +231,11 @@ module kp_top (
   wire [KP_LEN_W-1:0] lk_deq_len;
   wire lk_rel0_valid;
   wire [KP_QID_W-1:0] lk_rel0_qid;
+  wire lk_rel0_carve;
   wire lk_rel1_valid;
   wire [KP_QID_W-1:0] lk_rel1_qid;
   wire [KP_PKT_CELLS_W-1:0] lk_rel1_cells;
+  wire lk_rel1_carve;
   wire lk_unch_valid;
   wire [KP_UN_W-1:0] lk_unch_data;
   wire [KP_CNT_W-1:0] lk_held_cells;
@@ -550,9 +552,11 @@ module kp_top (
     .lk_q_nonempty(lk_q_nonempty),
     .lk_rel0_valid(lk_rel0_valid),
     .lk_rel0_qid(lk_rel0_qid),
+    .lk_rel0_carve(lk_rel0_carve),
     .lk_rel1_valid(lk_rel1_valid),
     .lk_rel1_qid(lk_rel1_qid),
     .lk_rel1_cells(lk_rel1_cells),
+    .lk_rel1_carve(lk_rel1_carve),
     .lk_unch_valid(lk_unch_valid),
     .lk_unch_data(lk_unch_data),
     .qc_unch_ready(qc_unch_ready),

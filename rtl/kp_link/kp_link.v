@@ -41,9 +41,11 @@ module kp_link (
     lk_q_nonempty,
     lk_rel0_valid,
     lk_rel0_qid,
+    lk_rel0_carve,
     lk_rel1_valid,
     lk_rel1_qid,
     lk_rel1_cells,
+    lk_rel1_carve,
     lk_unch_valid,
     lk_unch_data,
     qc_unch_ready,
@@ -71,8 +73,6 @@ module kp_link (
   localparam CELL_W = BANK_W + ROW_W;
   localparam CC_W = KP_PKT_CELLS_W;
   localparam DEC_ST_W = KP_DEC_W - KP_DEC_ADMIT;
-  localparam PD_META_W = KP_HM_META_W - KP_HM_LEN_LSB;
-  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W + KP_DEPTH_W;
   localparam [KP_LEN_W-1:0] FCS_BYTES = 4;
   localparam [31:0] LAST_PORT_32 = NUM_PORTS - 1;
   localparam [KP_PORT_W-1:0] LAST_PORT = LAST_PORT_32[KP_PORT_W-1:0];
@@ -127,9 +127,11 @@ module kp_link (
   // releases and uncharges
   output wire lk_rel0_valid;
   output wire [KP_QID_W-1:0] lk_rel0_qid;
+  output wire lk_rel0_carve;
   output wire lk_rel1_valid;
   output wire [KP_QID_W-1:0] lk_rel1_qid;
   output wire [CC_W-1:0] lk_rel1_cells;
+  output wire lk_rel1_carve;
   output wire lk_unch_valid;
   output wire [KP_UN_W-1:0] lk_unch_data;
   input wire qc_unch_ready;
@@ -232,7 +234,7 @@ module kp_link (
       wire [DEC_ST_W-1:0] dec = pt_res_dec[p*DEC_ST_W+:DEC_ST_W];
       wire admit = dec[0];
       wire commit = admit && pt_res_good[p] && !pt_res_failed[p];
-      wire need_unch = admit && !commit && dec[KP_DEC_QPCHG-KP_DEC_ADMIT];
+      wire need_unch = admit && !commit && dec[KP_DEC_QPCHG-KP_DEC_ADMIT] && !dec[KP_DEC_CARVE-KP_DEC_ADMIT];
       assign res_back[p] = !commit && (pt_res_cells[p*CC_W+:CC_W] != {CC_W{1'b0}});
 
       // a port waits only for the resources its head packet needs
@@ -310,15 +312,18 @@ module kp_link (
   wire [KP_L3OFF_W-1:0] rs_l3off = rs_dec[KP_DEC_L3OFF_LSB-KP_DEC_ADMIT+:KP_L3OFF_W];
   wire rs_qpchg = rs_dec[KP_DEC_QPCHG-KP_DEC_ADMIT];
   wire [KP_DEPTH_W-1:0] rs_enqd = rs_dec[KP_DEC_ENQD_LSB-KP_DEC_ADMIT+:KP_DEPTH_W];
+  wire rs_carve = rs_dec[KP_DEC_CARVE-KP_DEC_ADMIT];
 
   wire rs_commit = rs_admit && rs_good;
   wire [CC_W-1:0] rs_excess = (rs_charge > rs_cells) ? rs_charge - rs_cells : {CC_W{1'b0}};
   wire [CC_W-1:0] rs_release = rs_commit ? rs_excess : (rs_admit ? rs_charge : {CC_W{1'b0}});
 
   // host metadata kept with the packet; port and qprio come back from the queue
+  // A carved packet shows a charge of 0 to the host, which returns no credit
+  // for it. The surplus and the uncharge take the true charge from the record.
   reg [KP_HM_META_W-1:KP_HM_LEN_LSB] rs_meta;
   always @(*) begin
-    rs_meta = {PD_META_W{1'b0}};
+    rs_meta = {KP_PD_META_W{1'b0}};
     rs_meta[KP_HM_LEN_LSB+:KP_LEN_W] = rs_bytes - FCS_BYTES;
     rs_meta[KP_HM_ROCE] = rs_roce;
     rs_meta[KP_HM_QPN_LSB+:KP_QPN_W] = rs_qpn;
@@ -327,15 +332,26 @@ module kp_link (
     rs_meta[KP_HM_PSN_LSB+:24] = rs_psn;
     rs_meta[KP_HM_CEIN] = rs_cein;
     rs_meta[KP_HM_MARK] = rs_mark;
-    rs_meta[KP_HM_CELLS_LSB+:CC_W] = rs_charge;
+    rs_meta[KP_HM_CELLS_LSB+:CC_W] = rs_carve ? {CC_W{1'b0}} : rs_charge;
     rs_meta[KP_HM_APRIO_LSB+:KP_PRIO_W] = rs_aprio;
+  end
+
+  // descriptor of the packet
+  reg [KP_PD_W-1:0] rs_desc;
+  always @(*) begin
+    rs_desc = {KP_PD_W{1'b0}};
+    rs_desc[KP_PD_META_LSB+:KP_PD_META_W] = rs_meta;
+    rs_desc[KP_PD_IPV_LSB+:2] = rs_ipv;
+    rs_desc[KP_PD_L3OFF_LSB+:KP_L3OFF_W] = rs_l3off;
+    rs_desc[KP_PD_ENQD_LSB+:KP_DEPTH_W] = rs_enqd;
+    rs_desc[KP_PD_CARVE] = rs_carve;
   end
 
   // commit stage
   reg cm_valid_q;
   reg [KP_QID_W-1:0] cm_qid_q;
   reg [CELL_W-1:0] cm_head_q;
-  reg [PD_W-1:0] cm_desc_q;
+  reg [KP_PD_W-1:0] cm_desc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,7 +376,7 @@ module kp_link (
   always @(posedge cm_clk) begin
     cm_qid_q  <= {rs_port, rs_qprio};
     cm_head_q <= rs_head;
-    cm_desc_q <= {rs_enqd, rs_l3off, rs_ipv, rs_meta[KP_HM_META_W-1:KP_HM_LEN_LSB]};
+    cm_desc_q <= rs_desc;
   end
 
   // rollback and release
@@ -425,12 +441,14 @@ module kp_link (
       .rl_add_valid(res_valid && (rs_release != {CC_W{1'b0}})),
       .rl_add_qid({rs_port, rs_aprio}),
       .rl_add_cells(rs_release),
-      .un_push_valid(res_valid && rs_admit && !rs_commit && rs_qpchg),
+      .rl_add_carve(rs_carve),
+      .un_push_valid(res_valid && rs_admit && !rs_commit && rs_qpchg && !rs_carve),
       .un_push_ready(unch_ready),
       .un_push_data(unch_data),
       .lk_rel1_valid(lk_rel1_valid),
       .lk_rel1_qid(lk_rel1_qid),
       .lk_rel1_cells(lk_rel1_cells),
+      .lk_rel1_carve(lk_rel1_carve),
       .lk_unch_valid(lk_unch_valid),
       .lk_unch_data(lk_unch_data),
       .qc_unch_ready(qc_unch_ready),
@@ -441,7 +459,7 @@ module kp_link (
   wire wk_pkt_valid;
   wire [KP_QID_W-1:0] wk_pkt_qid;
   wire [CELL_W-1:0] wk_pkt_head;
-  wire [PD_W-1:0] wk_pkt_desc;
+  wire [KP_PD_W-1:0] wk_pkt_desc;
   wire wk_pkt_pop;
   wire [BANKS-1:0] qu_parity_err;
   wire qu_busy;
@@ -725,6 +743,7 @@ module kp_link (
 
   assign lk_rel0_valid = bf_rd_fire;
   assign lk_rel0_qid = {bf_rd_rl[KP_RL_PORT_LSB+:KP_PORT_W], bf_rd_rl[KP_RL_APRIO_LSB+:KP_PRIO_W]};
+  assign lk_rel0_carve = bf_rd_rl[KP_RL_CARVE];
   assign lk_held_cells = held_q;
   assign lk_used_cells = used_q;
   assign lk_int_parity = parity_q;

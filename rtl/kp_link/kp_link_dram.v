@@ -16,7 +16,7 @@ module kp_link_dram (
 );
 
   parameter ROWS = 2048;
-  parameter WORD_W = 123;
+  parameter WORD_W = 124;
   parameter BUF_DEPTH = 4;
 
   localparam ROW_W = $clog2(ROWS);

@@ -40,10 +40,8 @@ module kp_link_queue (
   localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam ROW_W = $clog2(ROWS);
   localparam CELL_W = BANK_W + ROW_W;
-  localparam PD_META_W = KP_HM_META_W - KP_HM_LEN_LSB;
-  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W + KP_DEPTH_W;
-  localparam WORD_W = CELL_W + PD_W;
-  localparam PKT_W = KP_QID_W + CELL_W + PD_W;
+  localparam WORD_W = CELL_W + KP_PD_W;
+  localparam PKT_W = KP_QID_W + CELL_W + KP_PD_W;
   localparam WALK_DEPTH = 2;
   localparam WC_W = $clog2(WALK_DEPTH + 1);
   localparam [WC_W-1:0] WALK_LIMIT = 2'd1;
@@ -56,7 +54,7 @@ module kp_link_queue (
   input wire cm_valid;
   input wire [KP_QID_W-1:0] cm_qid;
   input wire [CELL_W-1:0] cm_head;
-  input wire [PD_W-1:0] cm_desc;
+  input wire [KP_PD_W-1:0] cm_desc;
   input wire sc_deq_valid;
   input wire [KP_QID_W-1:0] sc_deq_qid;
   input wire [NQ-1:0] sc_deq_pick;
@@ -68,7 +66,7 @@ module kp_link_queue (
   output wire wk_pkt_valid;
   output wire [KP_QID_W-1:0] wk_pkt_qid;
   output wire [CELL_W-1:0] wk_pkt_head;
-  output wire [PD_W-1:0] wk_pkt_desc;
+  output wire [KP_PD_W-1:0] wk_pkt_desc;
   input wire wk_pkt_pop;
   output wire [BANKS-1:0] qu_parity_err;
   output wire qu_busy;
@@ -77,7 +75,7 @@ module kp_link_queue (
   reg [NQ-1:0] valid_q;
   wire [NQ*CELL_W-1:0] head_all;
   wire [NQ*CELL_W-1:0] tail_head_all;
-  wire [NQ*PD_W-1:0] tail_desc_all;
+  wire [NQ*KP_PD_W-1:0] tail_desc_all;
   wire [NQ-1:0] single_all;
   wire [NQ-1:0] fwd_all;
   wire [NQ*BANKS-1:0] read_bank_all;
@@ -88,7 +86,7 @@ module kp_link_queue (
   reg deq1_single_q;
   reg [KP_QID_W-1:0] deq1_qid_q;
   reg [CELL_W-1:0] deq1_head_q;
-  reg [PD_W-1:0] deq1_desc_q;
+  reg [KP_PD_W-1:0] deq1_desc_q;
   reg [BANK_W-1:0] deq1_bank_q;
   reg done_q;
   reg [KP_QID_W-1:0] done_qid_q;
@@ -127,8 +125,8 @@ module kp_link_queue (
 
   // descriptor of the dequeued packet, one cycle later
   wire [WORD_W-1:0] desc_word = deq1_fwd_q ? deq1_fwd_word_q : dr_rd_data[deq1_bank_q*WORD_W+:WORD_W];
-  wire [CELL_W-1:0] desc_next = desc_word[PD_W+:CELL_W];
-  wire [PD_W-1:0] deq1_desc = deq1_single_q ? deq1_desc_q : desc_word[PD_W-1:0];
+  wire [CELL_W-1:0] desc_next = desc_word[KP_PD_W+:CELL_W];
+  wire [KP_PD_W-1:0] deq1_desc = deq1_single_q ? deq1_desc_q : desc_word[KP_PD_W-1:0];
   wire head_follow = deq1_valid_q && !deq1_single_q;
 
   // commit: the old tail's descriptor is written unless that tail leaves now
@@ -149,7 +147,7 @@ module kp_link_queue (
 
   always @(posedge write_clk) begin
     write_cell_q <= cm_old_tail;
-    write_word_q <= {cm_head, tail_desc_all[cm_index*PD_W+:PD_W]};
+    write_word_q <= {cm_head, tail_desc_all[cm_index*KP_PD_W+:KP_PD_W]};
   end
 
   genvar q;
@@ -161,7 +159,7 @@ module kp_link_queue (
       wire tail_clk;
       reg [CELL_W-1:0] head_q;
       reg [CELL_W-1:0] tail_head_q;
-      reg [PD_W-1:0] tail_desc_q;
+      reg [KP_PD_W-1:0] tail_desc_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -195,7 +193,7 @@ module kp_link_queue (
 
       assign head_all[q*CELL_W+:CELL_W] = head_q;
       assign tail_head_all[q*CELL_W+:CELL_W] = tail_head_q;
-      assign tail_desc_all[q*PD_W+:PD_W] = tail_desc_q;
+      assign tail_desc_all[q*KP_PD_W+:KP_PD_W] = tail_desc_q;
 
       // compared per queue so that the dequeue index only picks the result
       assign single_all[q] = head_q == tail_head_q;
@@ -301,7 +299,7 @@ module kp_link_queue (
       done_q <= deq1_valid_q;
       if (deq1_valid_q) begin
         done_qid_q <= deq1_qid_q;
-        done_len_q <= deq1_desc[KP_LEN_W-1:0];
+        done_len_q <= deq1_desc[KP_PD_META_LSB+:KP_LEN_W];
       end
     end
   end
@@ -319,7 +317,7 @@ module kp_link_queue (
     deq1_single_q <= deq_single;
     deq1_qid_q <= sc_deq_qid;
     deq1_head_q <= deq_head;
-    deq1_desc_q <= tail_desc_all[deq_index*PD_W+:PD_W];
+    deq1_desc_q <= tail_desc_all[deq_index*KP_PD_W+:KP_PD_W];
     deq1_bank_q <= deq_bank;
     deq1_fwd_q <= deq_fwd;
     deq1_fwd_word_q <= write_word_q;
@@ -330,9 +328,9 @@ module kp_link_queue (
   assign lk_deq_qid = done_qid_q;
   assign lk_deq_len = done_len_q;
   assign lk_q_nonempty = valid_q;
-  assign wk_pkt_qid = walk_data[CELL_W+PD_W+:KP_QID_W];
-  assign wk_pkt_head = walk_data[PD_W+:CELL_W];
-  assign wk_pkt_desc = walk_data[PD_W-1:0];
+  assign wk_pkt_qid = walk_data[CELL_W+KP_PD_W+:KP_QID_W];
+  assign wk_pkt_head = walk_data[KP_PD_W+:CELL_W];
+  assign wk_pkt_desc = walk_data[KP_PD_W-1:0];
   assign qu_busy = write_valid_q || deq1_valid_q || wk_pkt_valid || (|dr_busy);
 
 endmodule

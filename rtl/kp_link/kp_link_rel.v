@@ -5,12 +5,14 @@ module kp_link_rel (
     rl_add_valid,
     rl_add_qid,
     rl_add_cells,
+    rl_add_carve,
     un_push_valid,
     un_push_ready,
     un_push_data,
     lk_rel1_valid,
     lk_rel1_qid,
     lk_rel1_cells,
+    lk_rel1_carve,
     lk_unch_valid,
     lk_unch_data,
     qc_unch_ready,
@@ -32,12 +34,14 @@ module kp_link_rel (
   input wire rl_add_valid;
   input wire [KP_QID_W-1:0] rl_add_qid;
   input wire [CC_W-1:0] rl_add_cells;
+  input wire rl_add_carve;
   input wire un_push_valid;
   output wire un_push_ready;
   input wire [KP_UN_W-1:0] un_push_data;
   output wire lk_rel1_valid;
   output wire [KP_QID_W-1:0] lk_rel1_qid;
   output wire [CC_W-1:0] lk_rel1_cells;
+  output wire lk_rel1_carve;
   output wire lk_unch_valid;
   output wire [KP_UN_W-1:0] lk_unch_data;
   input wire qc_unch_ready;
@@ -47,17 +51,20 @@ module kp_link_rel (
   reg rel_valid_q;
   reg [KP_QID_W-1:0] rel_qid_q;
   reg [CC_W-1:0] rel_cells_q;
+  reg rel_carve_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_valid_q <= 1'b0;
       rel_qid_q   <= {KP_QID_W{1'b0}};
       rel_cells_q <= {CC_W{1'b0}};
+      rel_carve_q <= 1'b0;
     end else begin
       rel_valid_q <= rl_add_valid;
       if (rl_add_valid) begin
         rel_qid_q   <= rl_add_qid;
         rel_cells_q <= rl_add_cells;
+        rel_carve_q <= rl_add_carve;
       end
     end
   end
@@ -89,6 +96,7 @@ module kp_link_rel (
   assign lk_rel1_valid = rel_valid_q;
   assign lk_rel1_qid = rel_qid_q;
   assign lk_rel1_cells = rel_cells_q;
+  assign lk_rel1_carve = rel_carve_q;
   assign rl_busy = rel_valid_q || lk_unch_valid;
 
 endmodule

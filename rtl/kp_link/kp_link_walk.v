@@ -31,8 +31,8 @@ module kp_link_walk (
   localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam ROW_W = $clog2(ROWS);
   localparam CELL_W = BANK_W + ROW_W;
-  localparam PD_META_W = KP_HM_META_W - KP_HM_LEN_LSB;
-  localparam PD_W = PD_META_W + 2 + KP_L3OFF_W + KP_DEPTH_W;
+  localparam DESC_LEN_LSB = KP_PD_META_LSB;
+  localparam DESC_APRIO_LSB = KP_PD_META_LSB + KP_HM_APRIO_LSB - KP_HM_LEN_LSB;
   localparam REM_W = KP_LEN_W + 1;
   localparam [REM_W-1:0] CELL_BYTES = 15'd64;
   localparam [REM_W-1:0] FCS_BYTES = 4;
@@ -43,7 +43,7 @@ module kp_link_walk (
   input wire wk_pkt_valid;
   input wire [KP_QID_W-1:0] wk_pkt_qid;
   input wire [CELL_W-1:0] wk_pkt_head;
-  input wire [PD_W-1:0] wk_pkt_desc;
+  input wire [KP_PD_W-1:0] wk_pkt_desc;
   output wire wk_pkt_pop;
   input wire [CELL_W-1:0] wk_link_data;
   input wire [BANKS-1:0] wk_link_full;
@@ -63,7 +63,7 @@ module kp_link_walk (
   reg [REM_W-1:0] rem_q;
   reg first_q;
   reg [KP_QID_W-1:0] qid_q;
-  reg [PD_W-1:0] desc_q;
+  reg [KP_PD_W-1:0] desc_q;
 
   // the next cell comes straight from the link ram after a taken read
   wire [CELL_W-1:0] cur_cell = follow_q ? wk_link_data : cell_q;
@@ -91,7 +91,7 @@ module kp_link_walk (
     end else if (load) begin
       active_q <= 1'b1;
       follow_q <= 1'b0;
-      rem_q <= {1'b0, wk_pkt_desc[KP_LEN_W-1:0]} + FCS_BYTES;
+      rem_q <= {1'b0, wk_pkt_desc[DESC_LEN_LSB+:KP_LEN_W]} + FCS_BYTES;
       first_q <= 1'b1;
     end else begin
       if (finish) begin
@@ -129,7 +129,7 @@ module kp_link_walk (
 
   // read sideband
   wire [KP_HM_META_W-1:0] meta = {
-    desc_q[PD_META_W-1:0], qid_q[KP_PRIO_W-1:0], qid_q[KP_PRIO_W+:KP_PORT_W]
+    desc_q[KP_PD_META_LSB+:KP_PD_META_W], qid_q[KP_PRIO_W-1:0], qid_q[KP_PRIO_W+:KP_PORT_W]
   };
   wire [KP_CELL_BYTES_W-1:0] bytes = last ? rem_q[KP_CELL_BYTES_W-1:0] : KP_CELL_BYTES[KP_CELL_BYTES_W-1:0];
 
@@ -137,11 +137,12 @@ module kp_link_walk (
   assign lk_rd_side[KP_RS_LAST] = last;
   assign lk_rd_side[KP_RS_BYTES_LSB+:KP_CELL_BYTES_W] = bytes;
   assign lk_rd_side[KP_RS_META_LSB+:KP_HM_META_W] = meta;
-  assign lk_rd_side[KP_RS_IPV_LSB+:2] = desc_q[PD_META_W+:2];
-  assign lk_rd_side[KP_RS_L3OFF_LSB+:KP_L3OFF_W] = desc_q[PD_META_W+2+:KP_L3OFF_W];
-  assign lk_rd_side[KP_RS_ENQD_LSB+:KP_DEPTH_W] = desc_q[PD_META_W+2+KP_L3OFF_W+:KP_DEPTH_W];
+  assign lk_rd_side[KP_RS_IPV_LSB+:2] = desc_q[KP_PD_IPV_LSB+:2];
+  assign lk_rd_side[KP_RS_L3OFF_LSB+:KP_L3OFF_W] = desc_q[KP_PD_L3OFF_LSB+:KP_L3OFF_W];
+  assign lk_rd_side[KP_RS_ENQD_LSB+:KP_DEPTH_W] = desc_q[KP_PD_ENQD_LSB+:KP_DEPTH_W];
   assign lk_rd_rl[KP_RL_PORT_LSB+:KP_PORT_W] = qid_q[KP_PRIO_W+:KP_PORT_W];
-  assign lk_rd_rl[KP_RL_APRIO_LSB+:KP_PRIO_W] = desc_q[KP_HM_APRIO_LSB-KP_HM_LEN_LSB+:KP_PRIO_W];
+  assign lk_rd_rl[KP_RL_APRIO_LSB+:KP_PRIO_W] = desc_q[DESC_APRIO_LSB+:KP_PRIO_W];
+  assign lk_rd_rl[KP_RL_CARVE] = desc_q[KP_PD_CARVE];
 
   assign wk_pkt_pop = load;
   assign wk_link_row = cur_cell[ROW_W-1:0];
