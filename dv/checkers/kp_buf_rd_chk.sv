@@ -5,7 +5,7 @@ module kp_buf_rd_chk (
     input logic        bf_rd_ready,
     input logic        bf_rd_fire,
     input logic [13:0] bf_rd_cell,
-    input logic [ 4:0] bf_rd_rl,
+    input logic [ 5:0] bf_rd_rl,
     input logic        bf_rq_valid_q,
     input logic        bf_rq_waited_q,
     input logic        bf_wr_conflict

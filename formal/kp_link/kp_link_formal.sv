@@ -14,6 +14,7 @@ module kp_link_formal #(
     input logic in_dec_aprio,
     input logic [1:0] in_dec_charge,
     input logic in_dec_qpchg,
+    input logic in_dec_carve,
     input logic in_vd_go,
     input logic in_vd_good,
     input logic in_deq_go,
@@ -52,13 +53,15 @@ module kp_link_formal #(
   wire lk_rd_valid;
   wire [CELL_W-1:0] lk_rd_cell;
   wire [122:0] lk_rd_side;
-  wire [4:0] lk_rd_rl;
+  wire [5:0] lk_rd_rl;
   wire [7:0] lk_q_nonempty;
   wire lk_rel0_valid;
   wire [4:0] lk_rel0_qid;
+  wire lk_rel0_carve;
   wire lk_rel1_valid;
   wire [4:0] lk_rel1_qid;
   wire [7:0] lk_rel1_cells;
+  wire lk_rel1_carve;
   wire lk_unch_valid;
   wire [35:0] lk_unch_data;
   wire [14:0] lk_held_cells;
@@ -90,7 +93,7 @@ module kp_link_formal #(
   // read performer: a taken read is performed in a later cycle
   logic rq_valid_q;
   logic [CELL_W-1:0] rq_cell_q;
-  logic [4:0] rq_rl_q;
+  logic [5:0] rq_rl_q;
   wire rd_fire = rq_valid_q && !in_rd_delay;
   wire rd_ready = !rq_valid_q || rd_fire;
 
@@ -102,8 +105,8 @@ module kp_link_formal #(
   wire [3:0] vd_ahead = vd_q - started_q;
   wire dec_valid = rst_n && in_dec_go && (dec_ahead <= 4'd1 || dec_ahead[3]);
   wire vd_valid = rst_n && in_vd_go && (vd_ahead <= 4'd1 || vd_ahead[3]);
-  wire [101:0] dec_data = {
-    14'd0, in_dec_qpchg, 5'd0, 2'd0, 1'b0, 1'b0, 24'd0, 8'd0, 4'd0, 24'd0, 1'b0,
+  wire [102:0] dec_data = {
+    in_dec_carve, 14'd0, in_dec_qpchg, 5'd0, 2'd0, 1'b0, 1'b0, 24'd0, 8'd0, 4'd0, 24'd0, 1'b0,
     8'({1'b0, in_dec_charge} + 3'd1), 2'd0, in_dec_aprio, 2'd0, in_dec_qprio, in_dec_admit, 2'd0
   };
   wire [5:0] vd_data = {2'd0, !in_vd_good, in_vd_good, 2'd0};
@@ -160,9 +163,11 @@ module kp_link_formal #(
       .lk_q_nonempty(lk_q_nonempty),
       .lk_rel0_valid(lk_rel0_valid),
       .lk_rel0_qid(lk_rel0_qid),
+      .lk_rel0_carve(lk_rel0_carve),
       .lk_rel1_valid(lk_rel1_valid),
       .lk_rel1_qid(lk_rel1_qid),
       .lk_rel1_cells(lk_rel1_cells),
+      .lk_rel1_carve(lk_rel1_carve),
       .lk_unch_valid(lk_unch_valid),
       .lk_unch_data(lk_unch_data),
       .qc_unch_ready(in_unch_ready),
