@@ -8,3 +8,4 @@ dv/checkers/kp_top_cov.sv
 dv/checkers/kp_ingress_ctrl_cov.sv
 dv/checkers/kp_pfc_rx_cov.sv
 dv/checkers/kp_sched_fmt_cov.sv
+dv/checkers/kp_link_cov.sv

@@ -5,7 +5,17 @@ module kp_link_chk #(
     parameter int RS_W = 123,
     parameter int RS_FIRST = 0,
     parameter int ENQD_LSB = 109,
-    parameter int DEPTH_W = 14
+    parameter int DEPTH_W = 14,
+    parameter int DEC_W = 103,
+    parameter int DEC_PORT_LSB = 0,
+    parameter int DEC_ADMIT = 2,
+    parameter int DEC_CARVE = 102,
+    parameter int DEC_DEPTH = 32,
+    parameter int PD_W = 110,
+    parameter int PD_CELLS_LSB = 77,
+    parameter int PD_CARVE = 109,
+    parameter int RL_W = 6,
+    parameter int RL_CARVE = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,7 +67,25 @@ module kp_link_chk #(
     input logic [7:0] lk_rel1_cells,
     input logic lk_unch_valid,
     input logic [35:0] lk_unch_data,
-    input logic qc_unch_ready
+    input logic qc_unch_ready,
+    input logic ad_dec_valid,
+    input logic [DEC_W-1:0] ad_dec_data,
+    input logic [NUM_PORTS-1:0] res_pop,
+    input logic [1:0] res_port,
+    input logic rs_carve,
+    input logic [7:0] rs_charge,
+    input logic cm_valid_q,
+    input logic [PD_W-1:0] cm_desc_q,
+    input logic un_push_valid,
+    input logic desc_write,
+    input logic [$clog2(BANKS)+$clog2(ROWS)-1:0] desc_write_head,
+    input logic [PD_W-1:0] desc_write_desc,
+    input logic wk_pkt_pop,
+    input logic [$clog2(BANKS)+$clog2(ROWS)-1:0] wk_pkt_head,
+    input logic [PD_W-1:0] wk_pkt_desc,
+    input logic [RL_W-1:0] lk_rd_rl,
+    input logic lk_rel0_carve,
+    input logic lk_rel1_carve
 );
 
   localparam int ROW_W = $clog2(ROWS);
@@ -188,6 +216,7 @@ module kp_link_chk #(
   logic [CELL_W-1:0] ring_head[RING];
   logic [4:0] ring_qid[RING];
   logic [7:0] ring_cells[RING];
+  logic ring_carve[RING];
   logic [1:0] ring_wr;
   logic [1:0] ring_rd;
   logic [2:0] ring_count;
@@ -216,6 +245,7 @@ module kp_link_chk #(
       ring_head[ring_wr] <= rs_head;
       ring_qid[ring_wr] <= release_qid;
       ring_cells[ring_wr] <= rs_release;
+      ring_carve[ring_wr] <= rs_carve;
     end
   end
 
@@ -249,6 +279,90 @@ module kp_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
       lk_rd_valid && !lk_rd_side[RS_FIRST] |-> read_enqd == packet_enqd_q);
 
+  // carved bit of each packet, from its decision to every release
+  // The decisions of each port are kept in order until the port's packet is
+  // resolved. From the commit on, the bit is kept by the packet's head cell,
+  // and from a read on by the cell read.
+  localparam int DEC_RING = 2 * DEC_DEPTH;
+  localparam int DR_W = $clog2(DEC_RING);
+  // sized for the four ports a port number can name
+  logic dec_carve[4][DEC_RING];
+  logic [DR_W-1:0] dec_wr[4];
+  logic [DR_W-1:0] dec_rd[4];
+  logic head_carve[CELLS];
+  logic cell_carve[CELLS];
+  logic walk_carve_q;
+  logic [7:0] charge_q;
+  wire [1:0] dec_port = ad_dec_data[DEC_PORT_LSB+:2];
+  wire dec_carve_bit = ad_dec_data[DEC_CARVE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        dec_wr[p] <= '0;
+        dec_rd[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (ad_dec_valid && dec_port == 2'(p)) dec_wr[p] <= dec_wr[p] + 1'b1;
+        if (res_pop[p]) dec_rd[p] <= dec_rd[p] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ad_dec_valid && dec_port == 2'(p)) dec_carve[p][dec_wr[p]] <= dec_carve_bit;
+    end
+    if (res_valid && rs_commit) head_carve[rs_head] <= rs_carve;
+    if (wk_pkt_pop) walk_carve_q <= head_carve[wk_pkt_head];
+    if (lk_rd_valid && bf_rd_ready) cell_carve[lk_rd_cell] <= lk_rd_rl[RL_CARVE];
+    if (res_valid) charge_q <= rs_charge;
+  end
+
+  // only an admitted packet is carved
+  a_carve_admitted :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      ad_dec_valid && dec_carve_bit |-> ad_dec_data[DEC_ADMIT]);
+
+  a_carve_resolved :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      res_valid |-> rs_carve == dec_carve[res_port][dec_rd[res_port]]);
+
+  a_carve_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      res_valid && rs_commit |=> cm_valid_q && cm_desc_q[PD_CARVE] == $past(rs_carve));
+
+  // the host sees a charge of 0 for a carved packet
+  a_carve_charge_field :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      cm_valid_q |-> cm_desc_q[PD_CELLS_LSB+:8] == (cm_desc_q[PD_CARVE] ? 8'd0 : charge_q));
+
+  a_carve_desc_write :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      desc_write |-> desc_write_desc[PD_CARVE] == head_carve[desc_write_head]);
+
+  a_carve_walk :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      wk_pkt_pop |-> wk_pkt_desc[PD_CARVE] == head_carve[wk_pkt_head]);
+
+  a_carve_read_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      lk_rd_valid |-> lk_rd_rl[RL_CARVE] == walk_carve_q);
+
+  a_carve_rel0 :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      lk_rel0_valid |-> lk_rel0_carve == cell_carve[bf_rd_cell]);
+
+  a_carve_rel1 :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      lk_rel1_valid |-> lk_rel1_carve == ring_carve[ring_rd]);
+
+  // a carved packet never charged its qp, so a failed one sends no uncharge
+  a_carve_no_unch :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      res_valid && rs_carve |-> !un_push_valid);
+
   // uncharge handshake
   a_unch_hold :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
@@ -263,7 +377,17 @@ bind kp_link kp_link_chk #(
     .RS_W(KP_RS_W),
     .RS_FIRST(KP_RS_FIRST),
     .ENQD_LSB(KP_RS_ENQD_LSB),
-    .DEPTH_W(KP_DEPTH_W)
+    .DEPTH_W(KP_DEPTH_W),
+    .DEC_W(KP_DEC_W),
+    .DEC_PORT_LSB(KP_DEC_PORT_LSB),
+    .DEC_ADMIT(KP_DEC_ADMIT),
+    .DEC_CARVE(KP_DEC_CARVE),
+    .DEC_DEPTH(DEC_DEPTH),
+    .PD_W(KP_PD_W),
+    .PD_CELLS_LSB(KP_PD_META_LSB + KP_HM_CELLS_LSB - KP_HM_LEN_LSB),
+    .PD_CARVE(KP_PD_CARVE),
+    .RL_W(KP_RL_W),
+    .RL_CARVE(KP_RL_CARVE)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -315,5 +439,23 @@ bind kp_link kp_link_chk #(
     .lk_rel1_cells(lk_rel1_cells),
     .lk_unch_valid(lk_unch_valid),
     .lk_unch_data(lk_unch_data),
-    .qc_unch_ready(qc_unch_ready)
+    .qc_unch_ready(qc_unch_ready),
+    .ad_dec_valid(ad_dec_valid),
+    .ad_dec_data(ad_dec_data),
+    .res_pop(res_pop),
+    .res_port(2'(res_port)),
+    .rs_carve(rs_carve),
+    .rs_charge(rs_charge),
+    .cm_valid_q(cm_valid_q),
+    .cm_desc_q(cm_desc_q),
+    .un_push_valid(u_rel.un_push_valid),
+    .desc_write(u_queue.desc_write),
+    .desc_write_head(u_queue.cm_old_tail),
+    .desc_write_desc(u_queue.tail_desc_all[u_queue.cm_index*KP_PD_W+:KP_PD_W]),
+    .wk_pkt_pop(wk_pkt_pop),
+    .wk_pkt_head(wk_pkt_head),
+    .wk_pkt_desc(wk_pkt_desc),
+    .lk_rd_rl(lk_rd_rl),
+    .lk_rel0_carve(lk_rel0_carve),
+    .lk_rel1_carve(lk_rel1_carve)
 );
