@@ -43,6 +43,7 @@ class Config:
     min_frame: int = 64
     drain_cycles: int = 20000
     deq_start: int = 0
+    carve_rate: float = 0.0
     seed: int = 1
 
 
@@ -112,6 +113,10 @@ class LinkBench:
             desc_from_dram_buffer=0,
             desc_from_ram=0,
             surplus_first_read=0,
+            carve_read_release=0,
+            carve_surplus=0,
+            carve_failed_release=0,
+            carve_failed_qpchg=0,
         )
 
     # setup
@@ -158,6 +163,13 @@ class LinkBench:
         pkt.l3off = rng.choice((14, 18, 22))
         pkt.qpchg = int(admit and pkt.roce and rng.random() < 0.7)
         pkt.enqd = rng.choice((0, DEPTH_MAX, rng.getrandbits(14), rng.getrandbits(14)))
+        # a carved packet is an admitted READ response; QPCHG is left as drawn, so the
+        # unit must hold back the uncharge of a failed one by the carved bit alone
+        if cfg.carve_rate and admit and rng.random() < cfg.carve_rate:
+            pkt.carve = 1
+            pkt.roce = 1
+            pkt.opcode = rng.randint(F["KP_BTH_READ_RSP_FIRST"], F["KP_BTH_READ_RSP_ONLY"])
+            pkt.qpchg = int(rng.random() < 0.5)
         return pkt
 
     def bus_cell(self):
@@ -356,6 +368,10 @@ class LinkBench:
                 self.first_fire(freed)
             qid = int(d.lk_rel0_qid.value)
             assert qid == freed.rel_qid, f"lk_rel0_qid {qid} expected {freed.rel_qid}"
+            carve = int(d.lk_rel0_carve.value)
+            assert carve == freed.carve, f"lk_rel0_carve {carve} for packet {freed.seq}, carved {freed.carve}"
+            if carve:
+                self.cover["carve_read_release"] += 1
             model.rel0_seen[qid] += 1
             bank = model.split(self.rq[0])[0]
             pushes[bank] = pushes.get(bank, 0) + 1
@@ -370,7 +386,7 @@ class LinkBench:
             self.cover["two_pushes_same_bank"] += 1
         if int(d.lk_rel1_valid.value):
             # a true-up or a rollback's charge is released in one operation
-            op = (int(d.lk_rel1_qid.value), int(d.lk_rel1_cells.value))
+            op = (int(d.lk_rel1_qid.value), int(d.lk_rel1_cells.value), int(d.lk_rel1_carve.value))
             assert op in model.rel_ops_expected, f"unexpected counted release {op}"
             model.rel_ops_expected.remove(op)
             model.rel1_seen[op[0]] += op[1]
@@ -447,6 +463,8 @@ class LinkBench:
         if int(d.res_valid.value):
             pkt = model.unit_resolved(int(d.res_port.value))
             pkt.unit_res_cycle = self.cycle
+            if pkt.carve and pkt.qpchg and not pkt.commits:
+                self.cover["carve_failed_qpchg"] += 1
             self.last_resolved = pkt
         assert not int(d.lk_int_parity.value), "parity error reported"
 
@@ -460,10 +478,12 @@ class LinkBench:
         assert valid == int(amount > 0), (
             f"lk_rel1_valid {valid} a cycle after packet {pkt.seq if pkt else None} was resolved")
         if valid:
-            op = (int(d.lk_rel1_qid.value), int(d.lk_rel1_cells.value))
-            assert op == (pkt.rel_qid, amount), f"counted release {op} for packet {pkt.seq}"
+            op = (int(d.lk_rel1_qid.value), int(d.lk_rel1_cells.value), int(d.lk_rel1_carve.value))
+            assert op == (pkt.rel_qid, amount, pkt.carve), f"counted release {op} for packet {pkt.seq}"
             if pkt.commits:
                 pkt.surplus_cycle = self.cycle
+            if pkt.carve:
+                self.cover["carve_surplus" if pkt.commits else "carve_failed_release"] += 1
 
     def first_fire(self, pkt):
         """The surplus of a packet leaves on lk_rel1 before its first cell is read."""

@@ -60,6 +60,7 @@ class Packet:
     l3off: int = 0
     qpchg: int = 0
     enqd: int = 0
+    carve: int = 0
     cells: list = field(default_factory=list)
     freed: int = 0
     dropped: int = 0
@@ -112,7 +113,8 @@ class Packet:
         w = put(w, F["KP_DEC_IPV_LSB"], 2, self.ipv)
         w = put(w, F["KP_DEC_L3OFF_LSB"], 5, self.l3off)
         w = put(w, F["KP_DEC_QPCHG"], 1, self.qpchg)
-        return put(w, F["KP_DEC_ENQD_LSB"], F["KP_DEPTH_W"], self.enqd)
+        w = put(w, F["KP_DEC_ENQD_LSB"], F["KP_DEPTH_W"], self.enqd)
+        return put(w, F["KP_DEC_CARVE"], 1, self.carve)
 
     def vd_word(self):
         w = put(0, F["KP_VD_PORT_LSB"], 2, self.port)
@@ -130,7 +132,7 @@ class Packet:
         w = put(w, F["KP_HM_PSN_LSB"], 24, self.psn)
         w = put(w, F["KP_HM_CEIN"], 1, self.cein)
         w = put(w, F["KP_HM_MARK"], 1, self.mark)
-        w = put(w, F["KP_HM_CELLS_LSB"], 8, self.charge)
+        w = put(w, F["KP_HM_CELLS_LSB"], 8, 0 if self.carve else self.charge)
         return put(w, F["KP_HM_APRIO_LSB"], 3, self.aprio)
 
     def reads(self):
@@ -145,6 +147,7 @@ class Packet:
             side = put(side, F["KP_RS_L3OFF_LSB"], 5, self.l3off)
             side = put(side, F["KP_RS_ENQD_LSB"], F["KP_DEPTH_W"], self.enqd)
             rl = put(put(0, F["KP_RL_PORT_LSB"], 2, self.port), F["KP_RL_APRIO_LSB"], 3, self.aprio)
+            rl = put(rl, F["KP_RL_CARVE"], 1, self.carve)
             out.append((cell, side, rl, self))
         return out
 
@@ -220,13 +223,13 @@ class LinkModel:
                     self.queues[pkt.qid].append(pkt)
                     self.rel_expected[pkt.rel_qid] += max(pkt.charge - written, 0)
                     if pkt.charge > written:
-                        self.rel_ops_expected.append((pkt.rel_qid, pkt.charge - written))
+                        self.rel_ops_expected.append((pkt.rel_qid, pkt.charge - written, pkt.carve))
                     self.committed += 1
                 else:
                     if pkt.admit:
                         self.rel_expected[pkt.rel_qid] += pkt.charge
-                        self.rel_ops_expected.append((pkt.rel_qid, pkt.charge))
-                        if pkt.qpchg:
+                        self.rel_ops_expected.append((pkt.rel_qid, pkt.charge, pkt.carve))
+                        if pkt.qpchg and not pkt.carve:
                             self.unch_expected.append((pkt.qpn, pkt.gen, pkt.charge))
                     self.rolled += 1
 

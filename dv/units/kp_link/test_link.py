@@ -109,3 +109,30 @@ async def test_surplus_first_read(dut):
     dut._log.info("dequeue %d cycles after the resolution at the earliest, first read %d cycles "
                   "after the surplus release at the earliest", earliest, gap)
     assert earliest == 2, f"no packet was dequeued in the first cycle its queue showed it ({earliest})"
+
+
+@cocotb.test()
+async def test_carve_mixed(dut):
+    """Carved READ responses among other packets, committed, surplus and failed.
+
+    The bench checks the carved bit on the tag of every cell read, on each counted release
+    and on the read's release, the charged-cells field of 0 in the host metadata of a
+    carved packet, and that no failed carved packet sends an uncharge.
+    """
+    bench = LinkBench(dut, Config(packets=500, carve_rate=0.5, admit_rate=0.85, good_rate=0.7,
+                                  seed=SEED + 7))
+    await bench.run()
+    report(dut, bench)
+    for name in ("carve_read_release", "carve_surplus", "carve_failed_release", "carve_failed_qpchg"):
+        assert bench.cover[name] > 0, f"{name} never happened"
+
+
+@cocotb.test()
+async def test_carve_only(dut):
+    """Every admitted packet is carved, with a fixed charge, so each one leaves a surplus."""
+    bench = LinkBench(dut, Config(packets=300, carve_rate=1.0, admit_rate=0.9, good_rate=0.8,
+                                  max_cells=4, fixed_charge=6, seed=SEED + 8))
+    await bench.run()
+    report(dut, bench)
+    assert bench.cover["carve_surplus"] == bench.model.committed
+    assert bench.cover["carve_failed_release"] > 0, "no carved packet failed"
