@@ -1,6 +1,7 @@
 module kp_lib_fifo_chk #(
     parameter int DEPTH  = 4,
-    parameter int BYPASS = 0
+    parameter int BYPASS = 0,
+    parameter int ADDR_WIDTH = $clog2(DEPTH)
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -10,7 +11,12 @@ module kp_lib_fifo_chk #(
     input logic                   rd_ready,
     input logic [$clog2(DEPTH):0] count,
     input logic                   full,
-    input logic                   empty
+    input logic                   empty,
+    input logic [ADDR_WIDTH-1:0]  wr_ptr_q,
+    input logic [ADDR_WIDTH-1:0]  rd_ptr_q,
+    input logic [ADDR_WIDTH:0]    count_q,
+    input logic                   full_q,
+    input logic                   empty_q
 );
 
   localparam int COUNT_WIDTH = $clog2(DEPTH) + 1;
@@ -71,6 +77,28 @@ module kp_lib_fifo_chk #(
   a_count_hold :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) push == pop |=> count == $past(count));
 
+  // state held without a stored push or pop
+  // A bypass write that meets an empty queue being read is passed through and
+  // stored nowhere, so it is no event for the pointers.
+  logic store_push;
+  logic store_pop;
+
+  assign store_push = push && !(BYPASS != 0 && empty && rd_ready);
+  assign store_pop  = rd_ready && !empty;
+
+  a_state_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      !store_push && !store_pop |=> $stable(wr_ptr_q) && $stable(rd_ptr_q) && $stable(count_q) &&
+      $stable(full_q) && $stable(empty_q));
+
+  a_wr_ptr_step :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      store_push |=> wr_ptr_q == $past(wr_ptr_q) + 1'b1);
+
+  a_rd_ptr_step :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      store_pop |=> rd_ptr_q == $past(rd_ptr_q) + 1'b1);
+
 endmodule
 
 bind kp_fifo kp_lib_fifo_chk #(
@@ -85,5 +113,10 @@ bind kp_fifo kp_lib_fifo_chk #(
     .rd_ready(rd_ready),
     .count   (count),
     .full    (full),
-    .empty   (empty)
+    .empty   (empty),
+    .wr_ptr_q(wr_ptr_q),
+    .rd_ptr_q(rd_ptr_q),
+    .count_q (count_q),
+    .full_q  (full_q),
+    .empty_q (empty_q)
 );

@@ -40,7 +40,17 @@ module kp_fifo #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  // pointers, count and flags, clocked only on a push or a pop
+  wire state_clk;
+
+  kp_clock_gate u_state_gate (
+      .clk(clk),
+      .gate_en(push || pop),
+      .test_en(scan_en),
+      .gate_clk(state_clk)
+  );
+
+  always @(posedge state_clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q <= {ADDR_WIDTH{1'b0}};
       rd_ptr_q <= {ADDR_WIDTH{1'b0}};
