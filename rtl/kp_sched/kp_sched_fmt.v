@@ -199,12 +199,21 @@ module kp_sched_fmt (
 
   wire sc_tt_on = sc_tt_here || sc_tt_split;
 
+  // trailer bytes in wire order, most significant first
+  wire [KP_TT_W-1:0] sc_tt_lanes;
+
   genvar byte_index;
   genvar t;
   generate
+    for (t = 0; t < TT_BYTES; t = t + 1) begin : g_lane
+      assign sc_tt_lanes[t*BYTE_W+:BYTE_W] = sc_tt_word[KP_TT_W-(t+1)*BYTE_W+:BYTE_W];
+    end
+
     for (byte_index = 0; byte_index < KP_CELL_BYTES; byte_index = byte_index + 1) begin : g_byte
       wire [TT_BYTES-1:0] at;
       wire [BYTE_W-1:0] held = sc_hold_data_s1[byte_index*BYTE_W+:BYTE_W];
+      reg [BYTE_W-1:0] byte_out;
+      integer lane;
 
       // the byte holds trailer byte t when the trailer ends at byte_index + 4 - t
       for (t = 0; t < TT_BYTES; t = t + 1) begin : g_at
@@ -212,8 +221,16 @@ module kp_sched_fmt (
         assign at[t] = sc_tt_on && (sc_tt_end == END);
       end
 
-      assign sc_wr_data[byte_index*BYTE_W+:BYTE_W] = at[0] ? sc_tt_word[31:24] : at[1] ? sc_tt_word[23:16] :
-          at[2] ? sc_tt_word[15:8] : at[3] ? sc_tt_word[7:0] : held;
+      always @(*) begin
+        byte_out = held;
+        for (lane = TT_BYTES - 1; lane >= 0; lane = lane - 1) begin
+          if (at[lane]) begin
+            byte_out = sc_tt_lanes[lane*BYTE_W+:BYTE_W];
+          end
+        end
+      end
+
+      assign sc_wr_data[byte_index*BYTE_W+:BYTE_W] = byte_out;
     end
   endgenerate
 
