@@ -169,6 +169,7 @@ module kp_top (
   wire ad_dec_valid;
   wire [KP_DEC_W-1:0] ad_dec_data;
   wire [NQ*KP_CNT_W-1:0] ad_pp_occ;
+  wire [NQ*KP_CNT_W-1:0] ad_pp_occ_all;
   wire [NQ-1:0] ad_pp_hdrm_nz;
   wire [NQ-1:0] ad_pp_pending;
   wire ad_enq_valid;
@@ -250,9 +251,6 @@ module kp_top (
   wire [KP_CR_W-1:0] sc_cr_data;
   wire sc_ev_host_pkt;
   wire sc_busy;
-  wire sc_tm_valid;
-  wire sc_tm_en;
-  wire [KP_DEPTH_W-1:0] sc_tm_deq;
 
   // pfc
   wire [NQ-1:0] pf_xoff;
@@ -562,25 +560,9 @@ module kp_top (
     .lk_busy(lk_busy)
   );
 
-  // dequeue depth, sampled at each packet's first cell read
-  kp_sched_depth #(
-    .NUM_PORTS(NUM_PORTS)
-  ) u_sched_depth (
-    .clk(clk),
-    .scan_en(scan_en),
-    .rst_n(rst_sync_n),
-    .lk_rd_valid(lk_rd_valid),
-    .lk_rd_first(lk_rd_side[KP_RS_FIRST]),
-    .lk_rd_len(lk_rd_side[KP_RS_META_LSB+KP_HM_LEN_LSB+:KP_LEN_W]),
-    .bf_rd_ready(bf_rd_ready),
-    .bf_rd_fire(bf_rd_fire),
-    .bf_rd_rl(bf_rd_rl),
-    .ad_pp_occ(ad_pp_occ),
-    .cs_telem_en(cs_telem_en),
-    .sc_tm_valid(sc_tm_valid),
-    .sc_tm_en(sc_tm_en),
-    .sc_tm_deq(sc_tm_deq)
-  );
+  // The admission unit does not drive its whole occupancy yet, so the PFC view,
+  // which leaves out the carve, stands in for it until it does.
+  assign ad_pp_occ_all = ad_pp_occ;
 
   kp_sched #(
     .NUM_PORTS(NUM_PORTS)
@@ -598,17 +580,19 @@ module kp_top (
     .lk_deq_len(lk_deq_len),
     .sc_rd_room(sc_rd_room),
     .lk_rd_valid(lk_rd_valid),
+    .lk_rd_side(lk_rd_side),
     .bf_rd_ready(bf_rd_ready),
+    .bf_rd_fire(bf_rd_fire),
+    .bf_rd_rl(bf_rd_rl),
     .bf_out_valid(bf_out_valid),
     .bf_out_data(bf_out_data),
     .bf_out_side(bf_out_side),
     .bf_out_ecc_err(bf_out_ecc_err),
-    .sc_tm_valid(sc_tm_valid),
-    .sc_tm_en(sc_tm_en),
-    .sc_tm_deq(sc_tm_deq),
+    .ad_pp_occ_all(ad_pp_occ_all),
     .cs_strict_mask(cs_strict_mask),
     .cs_drr_quantum(cs_drr_quantum),
     .cs_qstopped(cs_qstopped),
+    .cs_telem_en(cs_telem_en),
     .host_tdata(host_tdata),
     .host_tkeep(host_tkeep),
     .host_tvalid(host_tvalid),

@@ -5,8 +5,8 @@ module kp_sched_depth_chk #(
     input logic clk,
     input logic rst_n,
     input logic sc_first_fire,
-    input logic [4:0] bf_rd_rl,
-    input logic [NUM_PORTS*8*15-1:0] ad_pp_occ,
+    input logic [5:0] bf_rd_rl,
+    input logic [NUM_PORTS*8*15-1:0] ad_pp_occ_all,
     input logic [NUM_PORTS-1:0] cs_telem_en,
     input logic sc_valid_s1,
     input logic sc_valid_s2,
@@ -40,7 +40,7 @@ module kp_sched_depth_chk #(
 
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
-      sc_valid_s1 |=> sc_occ_s2 == $past(ad_pp_occ[fire_qid*15+:15]));
+      sc_valid_s1 |=> sc_occ_s2 == $past(ad_pp_occ_all[fire_qid*15+:15]));
 
   a_enable :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
@@ -69,7 +69,7 @@ bind kp_sched_depth kp_sched_depth_chk #(
     .rst_n        (rst_n),
     .sc_first_fire(sc_first_fire),
     .bf_rd_rl     (bf_rd_rl),
-    .ad_pp_occ    (ad_pp_occ),
+    .ad_pp_occ_all(ad_pp_occ_all),
     .cs_telem_en  (cs_telem_en),
     .sc_valid_s1  (sc_valid_s1),
     .sc_valid_s2  (sc_valid_s2),

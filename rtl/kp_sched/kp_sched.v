@@ -12,17 +12,19 @@ module kp_sched (
   lk_deq_len,
   sc_rd_room,
   lk_rd_valid,
+  lk_rd_side,
   bf_rd_ready,
+  bf_rd_fire,
+  bf_rd_rl,
   bf_out_valid,
   bf_out_data,
   bf_out_side,
   bf_out_ecc_err,
-  sc_tm_valid,
-  sc_tm_en,
-  sc_tm_deq,
+  ad_pp_occ_all,
   cs_strict_mask,
   cs_drr_quantum,
   cs_qstopped,
+  cs_telem_en,
   host_tdata,
   host_tkeep,
   host_tvalid,
@@ -65,21 +67,26 @@ module kp_sched (
   // cell reads
   output wire sc_rd_room;
   input wire lk_rd_valid;
+  // the depth stage reads only the first flag and the length field
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [KP_RS_W-1:0] lk_rd_side;
+  // verilator lint_on UNUSEDSIGNAL
   input wire bf_rd_ready;
+  input wire bf_rd_fire;
+  input wire [KP_RL_W-1:0] bf_rd_rl;
   input wire bf_out_valid;
   input wire [KP_CELL_W-1:0] bf_out_data;
   input wire [KP_RS_W-1:0] bf_out_side;
   input wire bf_out_ecc_err;
 
-  // dequeue depth of each packet, in read order
-  input wire sc_tm_valid;
-  input wire sc_tm_en;
-  input wire [KP_DEPTH_W-1:0] sc_tm_deq;
+  // whole occupancy per queue, for the dequeue depth
+  input wire [NQ*KP_CNT_W-1:0] ad_pp_occ_all;
 
   // configuration
   input wire [KP_PRIOS-1:0] cs_strict_mask;
   input wire [KP_PRIOS*16-1:0] cs_drr_quantum;
   input wire cs_qstopped;
+  input wire [NUM_PORTS-1:0] cs_telem_en;
 
   // host packets
   output wire [KP_HOST_W-1:0] host_tdata;
@@ -102,6 +109,9 @@ module kp_sched (
   output wire sc_busy;
 
   wire sc_arb_busy;
+  wire sc_tm_valid;
+  wire sc_tm_en;
+  wire [KP_DEPTH_W-1:0] sc_tm_deq;
   wire sc_fmt_wr_valid;
   wire [KP_CELL_W-1:0] sc_fmt_wr_data;
   wire [KP_CELL_BYTES_W-1:0] sc_fmt_wr_bytes;
@@ -128,6 +138,26 @@ module kp_sched (
     .sc_deq_qid(sc_deq_qid),
     .sc_deq_pick(sc_deq_pick),
     .sc_arb_busy(sc_arb_busy)
+  );
+
+  // dequeue depth, sampled at each packet's first cell read
+  kp_sched_depth #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_depth (
+    .clk(clk),
+    .rst_n(rst_n),
+    .scan_en(scan_en),
+    .lk_rd_valid(lk_rd_valid),
+    .lk_rd_first(lk_rd_side[KP_RS_FIRST]),
+    .lk_rd_len(lk_rd_side[KP_RS_META_LSB+KP_HM_LEN_LSB+:KP_LEN_W]),
+    .bf_rd_ready(bf_rd_ready),
+    .bf_rd_fire(bf_rd_fire),
+    .bf_rd_rl(bf_rd_rl),
+    .ad_pp_occ_all(ad_pp_occ_all),
+    .cs_telem_en(cs_telem_en),
+    .sc_tm_valid(sc_tm_valid),
+    .sc_tm_en(sc_tm_en),
+    .sc_tm_deq(sc_tm_deq)
   );
 
   // beat format

@@ -8,7 +8,7 @@ module kp_sched_depth (
   bf_rd_ready,
   bf_rd_fire,
   bf_rd_rl,
-  ad_pp_occ,
+  ad_pp_occ_all,
   cs_telem_en,
   sc_tm_valid,
   sc_tm_en,
@@ -39,8 +39,11 @@ module kp_sched_depth (
   input wire [KP_LEN_W-1:0] lk_rd_len;
   input wire bf_rd_ready;
   input wire bf_rd_fire;
+  // the carve flag of the release tag is not needed for the depth
+  // verilator lint_off UNUSEDSIGNAL
   input wire [KP_RL_W-1:0] bf_rd_rl;
-  input wire [NQ*KP_CNT_W-1:0] ad_pp_occ;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [NQ*KP_CNT_W-1:0] ad_pp_occ_all;
   input wire [NUM_PORTS-1:0] cs_telem_en;
   output wire sc_tm_valid;
   output wire sc_tm_en;
@@ -146,7 +149,7 @@ module kp_sched_depth (
   );
 
   always @(posedge sc_clk_s2) begin
-    sc_occ_s2 <= ad_pp_occ[sc_qid_s1*KP_CNT_W+:KP_CNT_W];
+    sc_occ_s2 <= ad_pp_occ_all[sc_qid_s1*KP_CNT_W+:KP_CNT_W];
     sc_en_s2 <= sc_en_s1;
     sc_cells_s2 <= sc_cells_s1;
   end

@@ -1,4 +1,12 @@
-"""Stand-ins for the queue link and the cell buffer around the scheduler, and the host."""
+"""Stand-ins for the queue link, the cell buffer, the admission counters and the register block around
+the scheduler, and the host.
+
+The banks hold one read request, which fires in a later cycle unless a write takes its bank, and return
+its cell from three to five cycles after it fires. The dequeue depth stage samples the whole occupancy of
+the packet's queue in the cycle after its first cell fires, so the bench drives that count then to give
+the depth it chose for the packet, and the ingress port's enable in the cycle of the fire to give its
+trailer flag.
+"""
 
 import random
 from collections import deque
@@ -12,6 +20,10 @@ from units.bench_reset import fall_reset
 
 CLOCK_PERIOD_PS = 3000
 DEPTH_MAX = (1 << 14) - 1
+CNT_MAX = (1 << 15) - 1
+# the depth entry is in the formatter's queue three cycles after the fire, which holds four entries
+READ_LATENCY_MIN = 3
+READ_LATENCY_MAX = 5
 WALKER_CELLS = 24
 F = load_fields("kp_params.vh", "kp_records.vh")
 
@@ -53,7 +65,7 @@ class Config:
     rd_ready_rate: float = 1.0
     host_pattern: str = "always"
     done_latency: tuple = (1, 3)
-    buf_latency: int = 8
+    buf_latency: int = 4
     buf_jitter: float = 0.0
     ecc_rate: float = 0.0
     strict_mask: int = 0
@@ -61,7 +73,6 @@ class Config:
     check_model: bool = True
     ready_gap: bool = False
     telem_rate: float = 0.0
-    telem_lead: tuple = (1, 2)
 
 
 class SchedBench:
@@ -92,17 +103,19 @@ class SchedBench:
         self.read_takes = 0
         self.drr_bytes = [0] * PRIOS
         self.strict_checks = 0
-        self.tm_pushes = deque()
-        self.last_push_cycle = -1
+        self.request = None
+        self.occupancy_due = None
         self.stamped = 0
+        self.read_waits = 0
+        assert READ_LATENCY_MIN <= cfg.buf_latency <= READ_LATENCY_MAX
 
     # setup
     async def start(self):
         d = self.dut
         for name in ("lk_q_nonempty", "lk_deq_ready", "lk_deq_done", "lk_deq_qid", "lk_deq_len",
-                     "lk_rd_valid", "bf_rd_ready", "bf_out_valid", "bf_out_data", "bf_out_side",
-                     "bf_out_ecc_err", "cs_qstopped", "host_tready", "cr_tdata", "cr_tvalid",
-                     "qc_cr_ready", "sc_tm_valid", "sc_tm_en", "sc_tm_deq"):
+                     "lk_rd_valid", "lk_rd_side", "bf_rd_ready", "bf_rd_fire", "bf_rd_rl", "bf_out_valid",
+                     "bf_out_data", "bf_out_side", "bf_out_ecc_err", "ad_pp_occ_all", "cs_qstopped",
+                     "cs_telem_en", "host_tready", "cr_tdata", "cr_tvalid", "qc_cr_ready"):
             getattr(d, name).value = 0
         d.cs_strict_mask.value = self.cfg.strict_mask
         d.cs_drr_quantum.value = sum(q << (16 * p) for p, q in enumerate(self.cfg.quanta))
@@ -164,6 +177,22 @@ class SchedBench:
         value |= pkt.enq_depth << F["KP_RS_ENQD_LSB"]
         return value
 
+    @staticmethod
+    def occupancy_for(pkt):
+        """A whole occupancy that gives the packet's chosen depth, below the floor or above the
+        saturation when the depth is at a limit."""
+        if pkt.deq_depth == 0:
+            return random.randint(0, pkt.cells)
+        if pkt.deq_depth == DEPTH_MAX:
+            return random.randint(DEPTH_MAX + pkt.cells, CNT_MAX)
+        return pkt.deq_depth + pkt.cells
+
+    def release_tag(self, pkt):
+        port, prio = divmod(pkt.qid, PRIOS)
+        tag = (port << F["KP_RL_PORT_LSB"]) | (prio << F["KP_RL_APRIO_LSB"])
+        # the carve flag is drawn at random, and nothing downstream may depend on it
+        return tag | (random.getrandbits(1) << F["KP_RL_CARVE"])
+
     def cell_data(self, pkt, index):
         chunk = pkt.frame[CELL_BYTES * index:CELL_BYTES * (index + 1)]
         chunk = chunk + bytes(random.getrandbits(8) for _ in range(CELL_BYTES - len(chunk)))
@@ -204,36 +233,48 @@ class SchedBench:
 
         room = int(d.sc_rd_room.value)
         rd_valid = int(bool(self.walker) and room)
-        rd_ready = int(random.random() < cfg.rd_ready_rate)
+        fire = int(self.request is not None and random.random() < cfg.rd_ready_rate)
+        rd_ready = int(self.request is None or fire)
+        if self.request is not None and not fire:
+            self.read_waits += 1
         d.lk_rd_valid.value = rd_valid
+        d.lk_rd_side.value = self.side(*self.walker[0]) if rd_valid else random.getrandbits(F["KP_RS_W"])
         d.bf_rd_ready.value = rd_ready
+        d.bf_rd_fire.value = fire
 
-        # cell read; a first cell sends its packet's telemetry entry ahead of the cell,
-        # at the earliest in the cycle of the read
-        if rd_valid and rd_ready:
-            pkt, index = self.walker.popleft()
+        # the count asked for by the last cycle's first cell, every other count at random
+        occupancy = random.getrandbits(F["KP_CNT_W"] * self.nq)
+        if self.occupancy_due is not None:
+            qid, value = self.occupancy_due
+            field_mask = ((1 << F["KP_CNT_W"]) - 1) << (F["KP_CNT_W"] * qid)
+            occupancy = (occupancy & ~field_mask) | (value << (F["KP_CNT_W"] * qid))
+            self.occupancy_due = None
+        d.ad_pp_occ_all.value = occupancy
+
+        # a fired read returns its cell in order, a first cell with its packet's enable and depth
+        enable = random.getrandbits(self.num_ports)
+        if fire:
+            pkt, index = self.request
+            self.request = None
+            d.bf_rd_rl.value = self.release_tag(pkt)
             when = max(c + cfg.buf_latency, self.last_out_cycle + 1)
             if self.inflight:
                 when = max(when, self.inflight[-1][0] + 1)
-            if random.random() < cfg.buf_jitter:
+            if random.random() < cfg.buf_jitter and when < c + READ_LATENCY_MAX:
                 when += 1
+            assert when <= c + READ_LATENCY_MAX, f"cycle {c}: a cell would return {when - c} cycles after its read"
             self.inflight.append((when, pkt, index))
-            self.read_takes += 1
             if index == 0:
-                push = max(c, when - random.randint(*cfg.telem_lead), self.last_push_cycle + 1)
-                assert push < when
-                self.last_push_cycle = push
-                self.tm_pushes.append((push, pkt))
-
-        if self.tm_pushes and self.tm_pushes[0][0] == c:
-            _, pkt = self.tm_pushes.popleft()
-            d.sc_tm_valid.value = 1
-            d.sc_tm_en.value = pkt.telem
-            d.sc_tm_deq.value = pkt.deq_depth
+                port = pkt.qid // PRIOS
+                enable = (enable & ~(1 << port)) | (pkt.telem << port)
+                self.occupancy_due = (pkt.qid, self.occupancy_for(pkt))
         else:
-            d.sc_tm_valid.value = 0
-            d.sc_tm_en.value = random.getrandbits(1)
-            d.sc_tm_deq.value = random.getrandbits(14)
+            d.bf_rd_rl.value = random.getrandbits(F["KP_RL_W"])
+        d.cs_telem_en.value = enable
+
+        if rd_valid and rd_ready:
+            self.request = self.walker.popleft()
+            self.read_takes += 1
 
         if self.inflight and self.inflight[0][0] <= c:
             _, pkt, index = self.inflight.popleft()
@@ -340,7 +381,7 @@ class SchedBench:
         """Runs until every dequeued packet is delivered and the unit is idle."""
         for _ in range(limit):
             if (not self.backlog() and not self.expected and not self.done_pipe and not self.walker
-                    and not self.inflight and not self.tm_pushes and not int(self.dut.sc_busy.value)):
+                    and self.request is None and not self.inflight and not int(self.dut.sc_busy.value)):
                 return
             await self.step()
         raise AssertionError(f"watchdog: not drained after {limit} cycles, "

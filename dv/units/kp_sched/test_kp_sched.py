@@ -210,7 +210,7 @@ async def host_stalls(dut):
 async def single_queue_rate(dut):
     """One queue of 64-byte frames gives one packet every two cycles."""
     random.seed(19)
-    cfg = Config(host_pattern="always", done_latency=(3, 3), buf_latency=8)
+    cfg = Config(host_pattern="always", done_latency=(3, 3))
     bench = await start(dut, cfg)
     for _ in range(1200):
         bench.add(random_packet(5, 64))
@@ -226,7 +226,7 @@ async def single_queue_rate(dut):
 async def long_frames_line_rate(dut):
     """With the host always ready, long frames leave at one beat per cycle."""
     random.seed(20)
-    cfg = Config(host_pattern="always", done_latency=(3, 3), buf_latency=8)
+    cfg = Config(host_pattern="always", done_latency=(3, 3))
     bench = await start(dut, cfg)
     for _ in range(40):
         bench.add(random_packet(2, 4096))
@@ -284,9 +284,10 @@ async def credit_return(dut):
 
 @cocotb.test()
 async def short_read_latency(dut):
-    """Cells that come back one cycle after their read, under random backpressure everywhere."""
+    """Cells that come back three cycles after their read fires, the shortest time the dequeue depth
+    allows, under random backpressure everywhere."""
     random.seed(22)
-    cfg = Config(buf_latency=1, buf_jitter=0.3, rd_ready_rate=0.7, deq_ready_rate=0.8,
+    cfg = Config(buf_latency=3, buf_jitter=0.3, rd_ready_rate=0.7, deq_ready_rate=0.8,
                  host_pattern="random", ecc_rate=0.05, done_latency=(1, 1), strict_mask=0b00010000,
                  quanta=(128, 256, 512, 1024, 64, 64, 9000, 3000))
     bench = await start(dut, cfg)

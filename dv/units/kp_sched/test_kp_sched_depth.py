@@ -1,8 +1,8 @@
 """Dequeue depth of each packet: the read that counts as its first, the occupancy sample, the enable
 sample, and the subtraction of the stored cells with its floor and saturation.
 
-The bench stands in for the walker, the banks' one-entry read request, the admission counters and the
-register block. The counters show a charge in the cycle after it and a read's release in the second
+The bench stands in for the walker, the banks' one-entry read request, the admission's counters of
+whole occupancy and the register block. The counters show a charge in the cycle after it and a read's release in the second
 cycle after the read, as admission applies them. The expected depth of a packet follows the rule of
 the specification from the bench's own record of charges and reads: the occupancy of the accounting
 queue in the cycle of the first cell's read, with the release of every earlier read, without its own,
@@ -18,7 +18,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-from sched_model import CELL_BYTES, FCS_BYTES, PRIOS
+from sched_model import CELL_BYTES, FCS_BYTES, PRIOS, load_fields
 from units.bench_reset import fall_reset
 
 CLOCK_PERIOD_PS = 3000
@@ -26,6 +26,7 @@ CNT_MAX = (1 << 15) - 1
 DEPTH_MAX = (1 << 14) - 1
 # the banks return a cell three cycles after its read, and the formatter takes the entry with it
 ENTRY_LATENCY = 2
+F = load_fields("kp_records.vh")
 
 
 def stored_cells(length):
@@ -78,7 +79,7 @@ class DepthBench:
     async def start(self):
         d = self.dut
         for name in ("lk_rd_valid", "lk_rd_first", "lk_rd_len", "bf_rd_ready", "bf_rd_fire", "bf_rd_rl",
-                     "ad_pp_occ", "cs_telem_en"):
+                     "ad_pp_occ_all", "cs_telem_en"):
             getattr(d, name).value = 0
         d.scan_en.value = 0
         await fall_reset(d.clk, d.rst_n)
@@ -128,13 +129,15 @@ class DepthBench:
         d.lk_rd_len.value = head[0].length if valid else random.getrandbits(14)
         d.bf_rd_ready.value = ready
         d.bf_rd_fire.value = fire
+        # the carve flag is drawn at random, and the depth must not depend on it
+        carve = random.getrandbits(1) << F["KP_RL_CARVE"]
         if self.request is not None:
             packet = self.request[0]
-            d.bf_rd_rl.value = packet.port | (packet.prio << 2)
+            d.bf_rd_rl.value = packet.port | (packet.prio << 2) | carve
         else:
-            d.bf_rd_rl.value = random.getrandbits(5) if self.num_ports == 4 else random.getrandbits(3) << 2
+            d.bf_rd_rl.value = (random.getrandbits(5) if self.num_ports == 4 else random.getrandbits(3) << 2) | carve
         # a count taken below zero by the reads of a floor case is shown as zero
-        d.ad_pp_occ.value = sum(max(value, 0) << (15 * q) for q, value in enumerate(self.shown))
+        d.ad_pp_occ_all.value = sum(max(value, 0) << (15 * q) for q, value in enumerate(self.shown))
         change = self.change()
 
         await FallingEdge(d.clk)

@@ -64,7 +64,7 @@ async def trailer_split_classes(dut):
     """The trailer split over the last two beats (F modulo 64 of 61 to 63), beside the FCS-only cell of
     F modulo 64 of 0, one cell to four, at the shortest read latency."""
     random.seed(33)
-    cfg = Config(host_pattern="random", buf_latency=1, buf_jitter=0.3, rd_ready_rate=0.7, telem_lead=(1, 1))
+    cfg = Config(host_pattern="random", buf_latency=3, buf_jitter=0.3, rd_ready_rate=0.7)
     bench = await start(dut, cfg)
     for _ in range(4):
         for cells in (1, 2, 3, 4):
@@ -87,7 +87,7 @@ async def trailer_one_cell_back_to_back(dut):
     """One-cell packets (F of 60) from one queue back to back, the enable alternating in runs, keep one
     packet every two cycles, and each stamped one is a single beat of 64 bytes."""
     random.seed(34)
-    cfg = Config(host_pattern="always", done_latency=(3, 3), buf_latency=8)
+    cfg = Config(host_pattern="always", done_latency=(3, 3))
     bench = await start(dut, cfg)
     for index in range(1200):
         telem = (index // random.choice((1, 2, 3))) % 2
