@@ -169,6 +169,10 @@ module kp_top (
   wire ad_dec_valid;
   wire [KP_DEC_W-1:0] ad_dec_data;
   wire [NQ*KP_CNT_W-1:0] ad_pp_occ;
+  wire [NQ*KP_CNT_W-1:0] ad_pp_occ_all;
+  wire [KP_CNT_W-1:0] ad_shared_total;
+  wire [NUM_PORTS*KP_CNT_W-1:0] ad_carve_port_used;
+  wire [NUM_PORTS*KP_AD_CARVE_EV_W-1:0] ad_carve_ev;
   wire [NQ-1:0] ad_pp_hdrm_nz;
   wire [NQ-1:0] ad_pp_pending;
   wire ad_enq_valid;
@@ -234,6 +238,8 @@ module kp_top (
   wire lk_rel1_valid;
   wire [KP_QID_W-1:0] lk_rel1_qid;
   wire [KP_PKT_CELLS_W-1:0] lk_rel1_cells;
+  wire lk_rel0_carve;
+  wire lk_rel1_carve;
   wire lk_unch_valid;
   wire [KP_UN_W-1:0] lk_unch_data;
   wire [KP_CNT_W-1:0] lk_held_cells;
@@ -274,6 +280,7 @@ module kp_top (
   wire [NUM_PORTS*16-1:0] cs_pause_quanta;
   wire [NUM_PORTS*20-1:0] cs_refresh;
   wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
+  wire [NUM_PORTS*KP_CNT_W-1:0] cs_carve;
   wire [NQ*KP_CNT_W-1:0] cs_floor;
   wire [NQ*KP_CNT_W-1:0] cs_floor_next;
   wire [NQ*KP_ALPHA_W-1:0] cs_alpha;
@@ -413,14 +420,17 @@ module kp_top (
     .qc_init_done(qc_init_done),
     .lk_rel0_valid(lk_rel0_valid),
     .lk_rel0_qid(lk_rel0_qid),
+    .lk_rel0_carve(lk_rel0_carve),
     .lk_rel1_valid(lk_rel1_valid),
     .lk_rel1_qid(lk_rel1_qid),
     .lk_rel1_cells(lk_rel1_cells),
+    .lk_rel1_carve(lk_rel1_carve),
     .lk_held_cells(lk_held_cells),
     .pf_xoff(pf_xoff),
     .pf_drop_mode(pf_drop_mode),
     .cs_lossless_mask(cs_lossless_mask),
     .cs_headroom(cs_headroom),
+    .cs_carve(cs_carve),
     .cs_floor(cs_floor),
     .cs_floor_next(cs_floor_next),
     .cs_alpha(cs_alpha),
@@ -436,12 +446,16 @@ module kp_top (
     .ad_dec_valid(ad_dec_valid),
     .ad_dec_data(ad_dec_data),
     .ad_pp_occ(ad_pp_occ),
+    .ad_pp_occ_all(ad_pp_occ_all),
     .ad_pp_hdrm_nz(ad_pp_hdrm_nz),
     .ad_pp_pending(ad_pp_pending),
     .ad_enq_valid(ad_enq_valid),
     .ad_enq_qid(ad_enq_qid),
     .ad_enq_hdrm(ad_enq_hdrm),
     .ad_charged(ad_charged),
+    .ad_shared_total(ad_shared_total),
+    .ad_carve_port_used(ad_carve_port_used),
+    .ad_carve_ev(ad_carve_ev),
     .cnp_tdata(cnp_tdata),
     .cnp_tvalid(cnp_tvalid),
     .cnp_tready(cnp_tready),

@@ -23,9 +23,9 @@ module kp_admission_chk #(
     input logic [NUM_PORTS-1:0] ad_overrun_ev,
     input logic qc_he_valid_s2,
     input logic [$clog2(NUM_PORTS*8)-1:0] ad_qid_s2,
-    input logic [NUM_PORTS*8*CNT_W-1:0] ad_pp_occ,
+    input logic [NUM_PORTS*8*CNT_W-1:0] ad_pp_occ_all,
     input logic ec_dec_valid,
-    input logic [DEC_W-1:0] ad_rec_s4
+    input logic [DEC_W-1:0] ec_dec_data
 );
 
   localparam int ADMIT_BIT = 2;
@@ -80,21 +80,21 @@ module kp_admission_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
       $countones(ad_overrun_ev) == int'(ad_gev[GEV_OVERRUN]));
 
-  // The enqueue depth of a decision is the occupancy of its queue in the
-  // cycle its header was in stage 2, saturated. The admission checker holds
-  // the stage 2 depth of the ECN unit to the same counter.
+  // The enqueue depth of a decision is the whole occupancy of its queue in
+  // the cycle its header was in stage 2, saturated. The admission checker
+  // holds the stage 2 depth of the ECN unit to the same counter.
   localparam int DEPTH_MAX = (1 << DEPTH_W) - 1;
   int occ_s2;
   logic [DEPTH_W-1:0] enq_depth_s2;
 
   always_comb begin
-    occ_s2 = int'(ad_pp_occ[int'(ad_qid_s2)*CNT_W+:CNT_W]);
+    occ_s2 = int'(ad_pp_occ_all[int'(ad_qid_s2)*CNT_W+:CNT_W]);
     enq_depth_s2 = DEPTH_W'((occ_s2 > DEPTH_MAX) ? DEPTH_MAX : occ_s2);
   end
 
   a_enq_depth :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
-      ec_dec_valid |-> $past(qc_he_valid_s2, 2) && (ad_rec_s4[ENQD_LSB+:DEPTH_W] == $past(enq_depth_s2, 2)));
+      ec_dec_valid |-> $past(qc_he_valid_s2, 2) && (ec_dec_data[ENQD_LSB+:DEPTH_W] == $past(enq_depth_s2, 2)));
 
 endmodule
 
@@ -123,7 +123,7 @@ bind kp_admission kp_admission_chk #(
     .ad_overrun_ev (ad_overrun_ev),
     .qc_he_valid_s2(qc_he_valid_s2),
     .ad_qid_s2     (ad_qid_s2),
-    .ad_pp_occ     (ad_pp_occ),
+    .ad_pp_occ_all (ad_pp_occ_all),
     .ec_dec_valid  (ec_dec_valid),
-    .ad_rec_s4     (ad_rec_s4)
+    .ec_dec_data   (ec_dec_data)
 );

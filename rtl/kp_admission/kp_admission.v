@@ -20,14 +20,17 @@ module kp_admission (
     qc_init_done,
     lk_rel0_valid,
     lk_rel0_qid,
+    lk_rel0_carve,
     lk_rel1_valid,
     lk_rel1_qid,
     lk_rel1_cells,
+    lk_rel1_carve,
     lk_held_cells,
     pf_xoff,
     pf_drop_mode,
     cs_lossless_mask,
     cs_headroom,
+    cs_carve,
     cs_floor,
     cs_floor_next,
     cs_alpha,
@@ -43,12 +46,16 @@ module kp_admission (
     ad_dec_valid,
     ad_dec_data,
     ad_pp_occ,
+    ad_pp_occ_all,
     ad_pp_hdrm_nz,
     ad_pp_pending,
     ad_enq_valid,
     ad_enq_qid,
     ad_enq_hdrm,
     ad_charged,
+    ad_shared_total,
+    ad_carve_port_used,
+    ad_carve_ev,
     cnp_tdata,
     cnp_tvalid,
     cnp_tready,
@@ -96,14 +103,17 @@ module kp_admission (
   output wire qc_init_done;
   input wire lk_rel0_valid;
   input wire [KP_QID_W-1:0] lk_rel0_qid;
+  input wire lk_rel0_carve;
   input wire lk_rel1_valid;
   input wire [KP_QID_W-1:0] lk_rel1_qid;
   input wire [KP_PKT_CELLS_W-1:0] lk_rel1_cells;
+  input wire lk_rel1_carve;
   input wire [KP_CNT_W-1:0] lk_held_cells;
   input wire [NQ-1:0] pf_xoff;
   input wire [NQ-1:0] pf_drop_mode;
   input wire [NQ-1:0] cs_lossless_mask;
   input wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
+  input wire [NUM_PORTS*KP_CNT_W-1:0] cs_carve;
   input wire [NQ*KP_CNT_W-1:0] cs_floor;
   input wire [NQ*KP_CNT_W-1:0] cs_floor_next;
   input wire [NQ*KP_ALPHA_W-1:0] cs_alpha;
@@ -119,12 +129,16 @@ module kp_admission (
   output reg ad_dec_valid;
   output reg [KP_DEC_W-1:0] ad_dec_data;
   output wire [NQ*KP_CNT_W-1:0] ad_pp_occ;
+  output wire [NQ*KP_CNT_W-1:0] ad_pp_occ_all;
   output wire [NQ-1:0] ad_pp_hdrm_nz;
   output wire [NQ-1:0] ad_pp_pending;
   output wire ad_enq_valid;
   output wire [KP_QID_W-1:0] ad_enq_qid;
   output wire ad_enq_hdrm;
   output wire [KP_CNT_W-1:0] ad_charged;
+  output wire [KP_CNT_W-1:0] ad_shared_total;
+  output wire [NUM_PORTS*KP_CNT_W-1:0] ad_carve_port_used;
+  output wire [NUM_PORTS*KP_AD_CARVE_EV_W-1:0] ad_carve_ev;
   output wire [KP_CNP_W-1:0] cnp_tdata;
   output wire cnp_tvalid;
   input wire cnp_tready;
@@ -154,6 +168,7 @@ module kp_admission (
   wire qc_busy;
   wire ad_admit_s2;
   wire ad_force_s2;
+  wire ad_carve_s2;
   wire [$clog2(NQ)-1:0] ad_qid_s2;
   wire [KP_CNT_W-1:0] ad_qdepth_pre_s2;
   wire [KP_CNT_W-1:0] ad_qdepth_byp_s2;
@@ -188,6 +203,7 @@ module kp_admission (
       .cs_cnp_interval(cs_cnp_interval),
       .cs_now_us(cs_now_us),
       .ad_admit_s2(ad_admit_s2),
+      .ad_carve_s2(ad_carve_s2),
       .ec_cnp_set_s3(ec_cnp_set_s3),
       .qc_he_valid_s1(qc_he_valid_s1),
       .qc_he_data_s1(qc_he_data_s1),
@@ -220,31 +236,39 @@ module kp_admission (
       .qc_qp_over_s2(qc_qp_over_s2),
       .lk_rel0_valid(lk_rel0_valid),
       .lk_rel0_qid(lk_rel0_qid),
+      .lk_rel0_carve(lk_rel0_carve),
       .lk_rel1_valid(lk_rel1_valid),
       .lk_rel1_qid(lk_rel1_qid),
       .lk_rel1_cells(lk_rel1_cells),
+      .lk_rel1_carve(lk_rel1_carve),
       .lk_held_cells(lk_held_cells),
       .pf_xoff(pf_xoff),
       .pf_drop_mode(pf_drop_mode),
       .cs_lossless_mask(cs_lossless_mask),
       .cs_headroom(cs_headroom),
+      .cs_carve(cs_carve),
       .cs_floor(cs_floor),
       .cs_floor_next(cs_floor_next),
       .cs_alpha(cs_alpha),
       .cs_shared_pool(cs_shared_pool),
       .ad_admit_s2(ad_admit_s2),
       .ad_force_s2(ad_force_s2),
+      .ad_carve_s2(ad_carve_s2),
       .ad_qid_out_s2(ad_qid_s2),
       .ad_qdepth_pre_s2(ad_qdepth_pre_s2),
       .ad_qdepth_byp_s2(ad_qdepth_byp_s2),
       .ad_qdepth_fwd_s2(ad_qdepth_fwd_s2),
       .ad_pp_occ(ad_pp_occ),
+      .ad_pp_occ_all(ad_pp_occ_all),
       .ad_pp_hdrm_nz(ad_pp_hdrm_nz),
       .ad_pp_pending(ad_pp_pending),
       .ad_enq_valid(ad_enq_valid),
       .ad_enq_qid(ad_enq_qid),
       .ad_enq_hdrm(ad_enq_hdrm),
       .ad_charged(ad_charged),
+      .ad_shared_total(ad_shared_total),
+      .ad_carve_port_used(ad_carve_port_used),
+      .ad_carve_ev(ad_carve_ev),
       .ad_drop_valid(ad_drop_valid),
       .ad_drop_qid(ad_drop_qid),
       .ad_drop_reason(ad_drop_reason),
@@ -264,6 +288,7 @@ module kp_admission (
       .qc_occ_s2(qc_occ_s2),
       .ad_admit_s2(ad_admit_s2),
       .ad_force_s2(ad_force_s2),
+      .ad_carve_s2(ad_carve_s2),
       .ad_qdepth_pre_s2(ad_qdepth_pre_s2),
       .ad_qdepth_byp_s2(ad_qdepth_byp_s2),
       .ad_qdepth_fwd_s2(ad_qdepth_fwd_s2),
@@ -288,49 +313,6 @@ module kp_admission (
       .ad_ev(ad_ev),
       .ec_busy(ec_busy)
   );
-
-  // enqueue depth
-  // The depth is the one the queue judgement reads in stage 2, before the
-  // packet's own charge. It saturates by an OR of the high bits rather than a
-  // compare, because the cap keeps every queue below the 14-bit limit and no
-  // traffic would take the compare's arm.
-  wire [KP_CNT_W-1:0] ad_enq_occ_s2 = ad_qdepth_fwd_s2 ? ad_qdepth_byp_s2 : ad_qdepth_pre_s2;
-  wire ad_enq_over_s2 = |ad_enq_occ_s2[KP_CNT_W-1:KP_DEPTH_W];
-  wire [KP_DEPTH_W-1:0] ad_enq_depth_s2 = ad_enq_occ_s2[KP_DEPTH_W-1:0] | {KP_DEPTH_W{ad_enq_over_s2}};
-  reg [KP_DEPTH_W-1:0] ad_enq_depth_s3;
-  reg [KP_DEPTH_W-1:0] ad_enq_depth_s4;
-  wire ad_clk_s3;
-  wire ad_clk_s4;
-
-  kp_clock_gate u_gate_s3 (
-      .clk(clk),
-      .gate_en(qc_he_valid_s2),
-      .test_en(scan_en),
-      .gate_clk(ad_clk_s3)
-  );
-
-  kp_clock_gate u_gate_s4 (
-      .clk(clk),
-      .gate_en(qc_he_valid_s3),
-      .test_en(scan_en),
-      .gate_clk(ad_clk_s4)
-  );
-
-  always @(posedge ad_clk_s3) begin
-    ad_enq_depth_s3 <= ad_enq_depth_s2;
-  end
-
-  always @(posedge ad_clk_s4) begin
-    ad_enq_depth_s4 <= ad_enq_depth_s3;
-  end
-
-  // the depth joins the record beside the ECN unit's register, whose field is zero
-  reg [KP_DEC_W-1:0] ad_rec_s4;
-
-  always @(*) begin
-    ad_rec_s4 = ec_dec_data;
-    ad_rec_s4[KP_DEC_ENQD_LSB+:KP_DEPTH_W] = ad_enq_depth_s4;
-  end
 
   // decisions leave in arrival order; an overrun drop has no decision from
   // the pipeline, so a drop is sent in its place and the decisions behind it
@@ -385,7 +367,7 @@ module kp_admission (
       .rst_n(rst_n),
       .wr_valid(dq_push),
       .wr_ready(dq_ready),
-      .wr_data(ad_rec_s4),
+      .wr_data(ec_dec_data),
       .rd_valid(dq_valid),
       .rd_ready(dq_pop),
       .rd_data(dq_data),
@@ -396,7 +378,7 @@ module kp_admission (
 
   always @(*) begin
     ad_dec_valid = mk_pop;
-    ad_dec_data  = ad_rec_s4;
+    ad_dec_data  = ec_dec_data;
     if (mk_drop) begin
       ad_dec_data = {KP_DEC_W{1'b0}};
       ad_dec_data[KP_DEC_PORT_LSB+:KP_PORT_W] = mk_data[KP_PORT_W-1:0];

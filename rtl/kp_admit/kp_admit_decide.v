@@ -5,6 +5,7 @@ module kp_admit_decide (
     qc_known_s2,
     qc_qp_over_s2,
     ad_roce_s2,
+    ad_readrsp_s2,
     ad_qid_s2,
     ad_cells_s2,
     ad_dropmode_s2,
@@ -12,6 +13,7 @@ module kp_admit_decide (
     ad_lossless_s2,
     ad_cap_room_s2,
     ad_headroom_s2,
+    ad_carve_size_s2,
     ad_excess_s2,
     ad_excess_pre_s2,
     ad_excess_byp_s2,
@@ -21,14 +23,20 @@ module kp_admit_decide (
     ad_byp_port_s2,
     ad_hdrm_port_used_pre_s2,
     ad_hdrm_port_used_byp_s2,
+    ad_byp_carve_s2,
+    ad_carve_port_used_pre_s2,
+    ad_carve_port_used_byp_s2,
     ad_rel_shared1,
     ad_rel_shared0,
     ad_rel_total_q,
     lk_held_cells,
     cs_shared_pool,
     ad_charge_s2,
+    ad_charge_pool,
     ad_charge_shared,
     ad_charge_hdrm,
+    ad_charge_carve,
+    ad_carve_miss_s2,
     ad_shared_total,
     ad_charged_total,
     ad_enq_valid,
@@ -53,6 +61,7 @@ module kp_admit_decide (
   input wire qc_known_s2;
   input wire qc_qp_over_s2;
   input wire ad_roce_s2;
+  input wire ad_readrsp_s2;
   input wire [KP_QID_W-1:0] ad_qid_s2;
   input wire [CELLS_W-1:0] ad_cells_s2;
   input wire ad_dropmode_s2;
@@ -60,6 +69,7 @@ module kp_admit_decide (
   input wire ad_lossless_s2;
   input wire [WIDE_W-1:0] ad_cap_room_s2;
   input wire [CNT_W-1:0] ad_headroom_s2;
+  input wire [CNT_W-1:0] ad_carve_size_s2;
   input wire [CELLS_W-1:0] ad_excess_s2;
   input wire [CELLS_W-1:0] ad_excess_pre_s2;
   input wire [CELLS_W-1:0] ad_excess_byp_s2;
@@ -69,14 +79,20 @@ module kp_admit_decide (
   input wire ad_byp_port_s2;
   input wire [CNT_W-1:0] ad_hdrm_port_used_pre_s2;
   input wire [CNT_W-1:0] ad_hdrm_port_used_byp_s2;
+  input wire ad_byp_carve_s2;
+  input wire [CNT_W-1:0] ad_carve_port_used_pre_s2;
+  input wire [CNT_W-1:0] ad_carve_port_used_byp_s2;
   input wire [COUNT_W-1:0] ad_rel_shared1;
   input wire ad_rel_shared0;
   input wire [COUNT_W-1:0] ad_rel_total_q;
   input wire [CNT_W-1:0] lk_held_cells;
   input wire [CNT_W-1:0] cs_shared_pool;
   output wire ad_charge_s2;
+  output wire ad_charge_pool;
   output wire ad_charge_shared;
   output wire ad_charge_hdrm;
+  output wire ad_charge_carve;
+  output wire ad_carve_miss_s2;
   output reg [CNT_W-1:0] ad_shared_total;
   output reg [CNT_W-1:0] ad_charged_total;
   output reg ad_enq_valid;
@@ -116,8 +132,18 @@ module kp_admit_decide (
       ({{(CNT_W - CELLS_W) {1'b0}}, ad_excess_byp_s2} <= ad_room_byp_s2[CNT_W-1:0]);
   wire ad_hdrm_ok_s2 = ad_byp_any_s2 ? ad_hdrm_byp_s2 : ad_byp_port_s2 ? ad_hdrm_port_s2 : ad_hdrm_pre_s2;
 
+  // carve of the port, for both candidates of its count
+  wire [CNT_W:0] ad_carve_cells_s2 = {{(CNT_W + 1 - CELLS_W) {1'b0}}, ad_cells_s2};
+  wire [CNT_W:0] ad_carve_sum_pre_s2 = {1'b0, ad_carve_port_used_pre_s2} + ad_carve_cells_s2;
+  wire [CNT_W:0] ad_carve_sum_byp_s2 = {1'b0, ad_carve_port_used_byp_s2} + ad_carve_cells_s2;
+  wire ad_carve_fit_pre_s2 = (ad_carve_sum_pre_s2 <= {1'b0, ad_carve_size_s2});
+  wire ad_carve_fit_byp_s2 = (ad_carve_sum_byp_s2 <= {1'b0, ad_carve_size_s2});
+  wire ad_carve_fit_s2 = ad_byp_carve_s2 ? ad_carve_fit_byp_s2 : ad_carve_fit_pre_s2;
+  wire ad_carve_hit_s2 = ad_readrsp_s2 && ad_carve_fit_s2;
+
   // decision
   reg ad_admit;
+  reg ad_to_carve;
   reg ad_to_hdrm;
   reg ad_counted_drop;
   reg [1:0] ad_reason;
@@ -125,6 +151,7 @@ module kp_admit_decide (
 
   always @(*) begin
     ad_admit = 1'b0;
+    ad_to_carve = 1'b0;
     ad_to_hdrm = 1'b0;
     ad_counted_drop = 1'b0;
     ad_reason = KP_DR_POOL;
@@ -138,6 +165,9 @@ module kp_admit_decide (
       ad_counted_drop = 1'b1;
       ad_reason = KP_DR_CAP;
       ad_lossless_drop = ad_lossless_s2;
+    end else if (ad_carve_hit_s2) begin
+      ad_admit = 1'b1;
+      ad_to_carve = 1'b1;
     end else if (qc_qp_over_s2 && !ad_lossless_s2) begin
       ad_counted_drop = 1'b1;
       ad_reason = KP_DR_QPLIMIT;
@@ -154,13 +184,20 @@ module kp_admit_decide (
   end
 
   assign ad_charge_s2 = qc_he_valid_s2 && ad_admit;
-  assign ad_charge_shared = ad_charge_s2 && !ad_to_hdrm;
-  assign ad_charge_hdrm = ad_charge_s2 && ad_to_hdrm;
+  assign ad_charge_carve = ad_charge_s2 && ad_to_carve;
+  assign ad_charge_pool = ad_charge_s2 && !ad_to_carve;
+  assign ad_charge_shared = ad_charge_pool && !ad_to_hdrm;
+  assign ad_charge_hdrm = ad_charge_pool && ad_to_hdrm;
+
+  // a READ response past the cap that does not fit, counted while the carve is set
+  wire ad_carve_reach_s2 = !(ad_roce_s2 && !qc_known_s2) && !ad_dropmode_s2 && !ad_cap_fail_s2;
+  assign ad_carve_miss_s2 = qc_he_valid_s2 && ad_carve_reach_s2 && ad_readrsp_s2 && !ad_carve_fit_s2 &&
+      (ad_carve_size_s2 != {CNT_W{1'b0}});
 
   // The shared total takes its own copy of the shared charge, to keep the
   // fan-out of the decision off its loop.
   wire ad_total_early_ok = qc_he_valid_s2 && !(ad_roce_s2 && !qc_known_s2) && !ad_dropmode_s2 &&
-      !ad_cap_fail_s2 && !(qc_qp_over_s2 && !ad_lossless_s2) && !(ad_lossless_s2 && ad_xoff_s2);
+      !ad_cap_fail_s2 && !ad_carve_hit_s2 && !(qc_qp_over_s2 && !ad_lossless_s2) && !(ad_lossless_s2 && ad_xoff_s2);
   wire ad_total_shared_ok = ad_byp_any_s2 ? ad_shared_ok_byp_s2 : ad_shared_ok_pre_s2;
   wire ad_total_charge = ad_total_early_ok && ad_total_shared_ok;
 
@@ -198,7 +235,7 @@ module kp_admit_decide (
       ad_drop_reason <= 2'd0;
       ad_int_lossless <= 1'b0;
     end else begin
-      ad_enq_valid <= ad_charge_s2;
+      ad_enq_valid <= ad_charge_pool;
       ad_enq_qid <= ad_qid_s2;
       ad_enq_hdrm <= ad_to_hdrm && !ad_excess_zero_s2;
       ad_drop_valid <= qc_he_valid_s2 && ad_counted_drop;

@@ -5,31 +5,42 @@ module kp_admit_queue (
     ad_rel_count_q,
     ad_rel_hit1_q,
     ad_rel_hit0_q,
+    ad_rel_carve_q,
+    ad_rel_carve_port_q,
     cs_floor,
     ad_qid_s2,
     ad_port_s2,
     ad_charge_s2,
+    ad_charge_pool,
     ad_charge_shared,
     ad_charge_hdrm,
+    ad_charge_carve,
+    ad_cells_s2,
     ad_floor_used_chg,
     ad_shared_used_chg,
     ad_hdrm_used_chg,
     ad_occ_chg,
+    ad_occ_all_chg,
     ad_excess_s2,
     ad_floor_used,
     ad_shared_used,
     ad_hdrm_used,
     ad_occ,
+    ad_occ_all,
+    ad_carve_used,
     ad_floor_used_rel,
     ad_shared_used_rel,
     ad_hdrm_used_rel,
     ad_occ_rel,
+    ad_occ_all_rel,
     ad_shared_left,
     ad_hdrm_short,
     ad_shared_short,
     ad_floor_diff,
     ad_hdrm_port_used,
     ad_hdrm_port_used_rel,
+    ad_carve_port_used,
+    ad_carve_port_used_rel,
     ad_rel_hdrm1_port,
     ad_rel_hdrm0_port,
     ad_rel_shared1,
@@ -52,31 +63,42 @@ module kp_admit_queue (
   input wire [NQ*COUNT_W-1:0] ad_rel_count_q;
   input wire [NQ-1:0] ad_rel_hit1_q;
   input wire [NQ-1:0] ad_rel_hit0_q;
+  input wire [NQ*COUNT_W-1:0] ad_rel_carve_q;
+  input wire [NUM_PORTS*COUNT_W-1:0] ad_rel_carve_port_q;
   input wire [NQ*CNT_W-1:0] cs_floor;
   input wire [KP_QID_W-1:0] ad_qid_s2;
   input wire [KP_PORT_W-1:0] ad_port_s2;
   input wire ad_charge_s2;
+  input wire ad_charge_pool;
   input wire ad_charge_shared;
   input wire ad_charge_hdrm;
+  input wire ad_charge_carve;
+  input wire [CELLS_W-1:0] ad_cells_s2;
   input wire [CNT_W-1:0] ad_floor_used_chg;
   input wire [CNT_W-1:0] ad_shared_used_chg;
   input wire [CNT_W-1:0] ad_hdrm_used_chg;
   input wire [CNT_W-1:0] ad_occ_chg;
+  input wire [CNT_W-1:0] ad_occ_all_chg;
   input wire [CELLS_W-1:0] ad_excess_s2;
   output wire [NQ*CNT_W-1:0] ad_floor_used;
   output wire [NQ*CNT_W-1:0] ad_shared_used;
   output wire [NQ*CNT_W-1:0] ad_hdrm_used;
   output wire [NQ*CNT_W-1:0] ad_occ;
+  output wire [NQ*CNT_W-1:0] ad_occ_all;
+  output wire [NQ*CNT_W-1:0] ad_carve_used;
   output wire [NQ*CNT_W-1:0] ad_floor_used_rel;
   output wire [NQ*CNT_W-1:0] ad_shared_used_rel;
   output wire [NQ*CNT_W-1:0] ad_hdrm_used_rel;
   output wire [NQ*CNT_W-1:0] ad_occ_rel;
+  output wire [NQ*CNT_W-1:0] ad_occ_all_rel;
   output wire [NQ*CNT_W-1:0] ad_shared_left;
   output wire [NQ-1:0] ad_hdrm_short;
   output wire [NQ-1:0] ad_shared_short;
   output wire [NQ*OVR_W-1:0] ad_floor_diff;
   output wire [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used;
   output wire [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used_rel;
+  output wire [NUM_PORTS*CNT_W-1:0] ad_carve_port_used;
+  output wire [NUM_PORTS*CNT_W-1:0] ad_carve_port_used_rel;
   output reg [NUM_PORTS*COUNT_W-1:0] ad_rel_hdrm1_port;
   output reg [NUM_PORTS-1:0] ad_rel_hdrm0_port;
   output reg [COUNT_W-1:0] ad_rel_shared1;
@@ -92,6 +114,7 @@ module kp_admit_queue (
   wire ad_take_hdrm0[0:NQ-1];
   wire ad_take_shared0[0:NQ-1];
   wire [CNT_W-1:0] ad_excess_wide = {{(CNT_W - CELLS_W) {1'b0}}, ad_excess_s2};
+  wire [CNT_W-1:0] ad_cells_wide = {{(CNT_W - CELLS_W) {1'b0}}, ad_cells_s2};
 
   // queue counters
   genvar q;
@@ -100,11 +123,14 @@ module kp_admit_queue (
       wire hit0 = ad_rel_hit0_q[q];
       wire hit1 = ad_rel_hit1_q[q];
       wire [COUNT_W-1:0] count = ad_rel_count_q[q*COUNT_W+:COUNT_W];
+      wire [COUNT_W-1:0] carve_count = ad_rel_carve_q[q*COUNT_W+:COUNT_W];
       wire mine = (ad_qid_s2 == q);
       reg [CNT_W-1:0] floor_used;
       reg [CNT_W-1:0] shared_used;
       reg [CNT_W-1:0] headroom_used;
       reg [CNT_W-1:0] occ;
+      reg [CNT_W-1:0] occ_all;
+      reg [CNT_W-1:0] carve_used;
       wire headroom_nonzero = |headroom_used;
 
       // verilator lint_off UNUSEDSIGNAL
@@ -116,8 +142,11 @@ module kp_admit_queue (
       wire [COUNT_W-1:0] take_headroom = split[3*CNT_W+:COUNT_W];
       wire [COUNT_W-1:0] take_shared = split[3*CNT_W+COUNT_W+:COUNT_W];
       wire [CNT_W-1:0] occ_rel = occ - {{(CNT_W - COUNT_W) {1'b0}}, count};
+      wire [CNT_W-1:0] occ_all_rel = occ_all - {{(CNT_W - COUNT_W) {1'b0}}, count} -
+          {{(CNT_W - COUNT_W) {1'b0}}, carve_count};
+      wire [CNT_W-1:0] carve_used_rel = carve_used - {{(CNT_W - COUNT_W) {1'b0}}, carve_count};
       wire [CNT_W-1:0] shared_left = headroom_used + shared_used - {{(CNT_W - COUNT_W) {1'b0}}, count};
-      wire touch = (count != {COUNT_W{1'b0}}) || (mine && ad_charge_s2);
+      wire touch = (count != {COUNT_W{1'b0}}) || (carve_count != {COUNT_W{1'b0}}) || (mine && ad_charge_s2);
       wire gclk;
 
       // The released floor count less the floor is formed here, ahead of the
@@ -136,6 +165,7 @@ module kp_admit_queue (
       assign ad_shared_used_rel[q*CNT_W+:CNT_W] = shared_used_rel;
       assign ad_hdrm_used_rel[q*CNT_W+:CNT_W] = headroom_used_rel;
       assign ad_occ_rel[q*CNT_W+:CNT_W] = occ_rel;
+      assign ad_occ_all_rel[q*CNT_W+:CNT_W] = occ_all_rel;
 
       // the shared count after the release and what it is picked by, for the
       // stage 1 key
@@ -156,11 +186,15 @@ module kp_admit_queue (
           shared_used   <= {CNT_W{1'b0}};
           headroom_used <= {CNT_W{1'b0}};
           occ           <= {CNT_W{1'b0}};
+          occ_all       <= {CNT_W{1'b0}};
+          carve_used    <= {CNT_W{1'b0}};
         end else begin
-          floor_used    <= (mine && ad_charge_s2) ? ad_floor_used_chg : floor_used_rel;
+          floor_used    <= (mine && ad_charge_pool) ? ad_floor_used_chg : floor_used_rel;
           shared_used   <= (mine && ad_charge_shared) ? ad_shared_used_chg : shared_used_rel;
           headroom_used <= (mine && ad_charge_hdrm) ? ad_hdrm_used_chg : headroom_used_rel;
-          occ           <= (mine && ad_charge_s2) ? ad_occ_chg : occ_rel;
+          occ           <= (mine && ad_charge_pool) ? ad_occ_chg : occ_rel;
+          occ_all       <= (mine && ad_charge_s2) ? ad_occ_all_chg : occ_all_rel;
+          carve_used    <= (mine && ad_charge_carve) ? carve_used_rel + ad_cells_wide : carve_used_rel;
         end
       end
 
@@ -168,6 +202,8 @@ module kp_admit_queue (
       assign ad_shared_used[q*CNT_W+:CNT_W] = shared_used;
       assign ad_hdrm_used[q*CNT_W+:CNT_W] = headroom_used;
       assign ad_occ[q*CNT_W+:CNT_W] = occ;
+      assign ad_occ_all[q*CNT_W+:CNT_W] = occ_all;
+      assign ad_carve_used[q*CNT_W+:CNT_W] = carve_used;
       assign ad_pp_hdrm_nz[q] = headroom_nonzero;
     end
   endgenerate
@@ -214,6 +250,37 @@ module kp_admit_queue (
 
       assign ad_hdrm_port_used[pt*CNT_W+:CNT_W] = headroom_used;
       assign ad_hdrm_port_used_rel[pt*CNT_W+:CNT_W] = headroom_used_rel;
+    end
+  endgenerate
+
+  // port carve counters
+  genvar cp;
+  generate
+    for (cp = 0; cp < NUM_PORTS; cp = cp + 1) begin : g_carve
+      wire mine = (ad_port_s2 == cp);
+      wire [COUNT_W-1:0] count = ad_rel_carve_port_q[cp*COUNT_W+:COUNT_W];
+      reg [CNT_W-1:0] carve_used;
+      wire [CNT_W-1:0] carve_used_rel = carve_used - {{(CNT_W - COUNT_W) {1'b0}}, count};
+      wire touch = (count != {COUNT_W{1'b0}}) || (mine && ad_charge_carve);
+      wire gclk;
+
+      kp_clock_gate u_gate (
+          .clk(clk),
+          .gate_en(touch),
+          .test_en(scan_en),
+          .gate_clk(gclk)
+      );
+
+      always @(posedge gclk or negedge rst_n) begin
+        if (!rst_n) begin
+          carve_used <= {CNT_W{1'b0}};
+        end else begin
+          carve_used <= (mine && ad_charge_carve) ? carve_used_rel + ad_cells_wide : carve_used_rel;
+        end
+      end
+
+      assign ad_carve_port_used[cp*CNT_W+:CNT_W] = carve_used;
+      assign ad_carve_port_used_rel[cp*CNT_W+:CNT_W] = carve_used_rel;
     end
   endgenerate
 

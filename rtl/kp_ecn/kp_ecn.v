@@ -9,6 +9,7 @@ module kp_ecn (
     qc_occ_s2,
     ad_admit_s2,
     ad_force_s2,
+    ad_carve_s2,
     ad_qdepth_pre_s2,
     ad_qdepth_byp_s2,
     ad_qdepth_fwd_s2,
@@ -80,6 +81,7 @@ module kp_ecn (
   input wire [KP_QE_OCC_W-1:0] qc_occ_s2;
   input wire ad_admit_s2;
   input wire ad_force_s2;
+  input wire ad_carve_s2;
   input wire [CNT_W-1:0] ad_qdepth_pre_s2;
   input wire [CNT_W-1:0] ad_qdepth_byp_s2;
   input wire ad_qdepth_fwd_s2;
@@ -143,6 +145,7 @@ module kp_ecn (
 
   reg ec_admit_s3;
   reg ec_force_s3;
+  reg ec_carve_s3;
   reg ec_q_below_s3;
   reg ec_q_above_s3;
   reg [PART_W-1:0] ec_q_low_s3;
@@ -206,7 +209,19 @@ module kp_ecn (
     end
   endgenerate
 
+  // enqueue depth
+  // The depth is the one the queue judgement reads, before the packet's own
+  // charge. It saturates by an OR of the high bits rather than a compare,
+  // because the cap keeps every queue below the 14-bit limit and no traffic
+  // would take the compare's arm.
+  wire [CNT_W-1:0] ec_enq_occ_s2 = ad_qdepth_fwd_s2 ? ad_qdepth_byp_s2 : ad_qdepth_pre_s2;
+  wire ec_enq_over_s2 = |ec_enq_occ_s2[CNT_W-1:KP_DEPTH_W];
+  wire [KP_DEPTH_W-1:0] ec_enq_depth_s2 = ec_enq_occ_s2[KP_DEPTH_W-1:0] | {KP_DEPTH_W{ec_enq_over_s2}};
+  reg [KP_DEPTH_W-1:0] ec_enq_depth_s3;
+
   always @(posedge ec_clk_s3) begin
+    ec_enq_depth_s3 <= ec_enq_depth_s2;
+    ec_carve_s3 <= ad_carve_s2;
     ec_q_below_s3  <= ec_q_below_cand_s2[ad_qdepth_fwd_s2];
     ec_q_above_s3  <= ec_q_above_cand_s2[ad_qdepth_fwd_s2];
     ec_q_low_s3    <= ec_q_low_cand_s2[ad_qdepth_fwd_s2*PART_W+:PART_W];
@@ -348,7 +363,9 @@ module kp_ecn (
     ec_dec_s3[KP_DEC_MARK] = ec_mark_s3;
     ec_dec_s3[KP_DEC_IPV_LSB+:2] = qc_he_data_s3[KP_HE_IPV_LSB+:2];
     ec_dec_s3[KP_DEC_L3OFF_LSB+:KP_L3OFF_W] = qc_he_data_s3[KP_HE_L3OFF_LSB+:KP_L3OFF_W];
-    ec_dec_s3[KP_DEC_QPCHG] = ec_admit_s3 && ec_roce_known_s3;
+    ec_dec_s3[KP_DEC_QPCHG] = ec_admit_s3 && !ec_carve_s3 && ec_roce_known_s3;
+    ec_dec_s3[KP_DEC_ENQD_LSB+:KP_DEPTH_W] = ec_enq_depth_s3;
+    ec_dec_s3[KP_DEC_CARVE] = ec_carve_s3;
   end
 
   // per-port events

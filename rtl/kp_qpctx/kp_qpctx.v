@@ -22,6 +22,7 @@ module kp_qpctx (
     cs_cnp_interval,
     cs_now_us,
     ad_admit_s2,
+    ad_carve_s2,
     ec_cnp_set_s3,
     qc_he_valid_s1,
     qc_he_data_s1,
@@ -94,6 +95,7 @@ module kp_qpctx (
   input wire [KP_TIME_W-1:0] cs_now_us;
   // verilator lint_on UNUSEDSIGNAL
   input wire ad_admit_s2;
+  input wire ad_carve_s2;
   input wire ec_cnp_set_s3;
   output wire qc_he_valid_s1;
   output wire [KP_HE_W-1:0] qc_he_data_s1;
@@ -519,7 +521,7 @@ module kp_qpctx (
     qc_ev_underflow_s2 = 1'b0;
     case (qc_op_s2)
       OP_HDR: begin
-        if (qc_apply_s2 && ad_admit_s2) begin
+        if (qc_apply_s2 && ad_admit_s2 && !ad_carve_s2) begin
           qc_occ_next_s2 = qc_occ_sum_s2[KP_QE_OCC_W] ? OCC_MAX : qc_occ_sum_s2[KP_QE_OCC_W-1:0];
           qc_write_s2 = 1'b1;
         end

@@ -22,11 +22,14 @@ module kp_admit_pfc_tb (
     lk_rel1_valid,
     lk_rel1_qid,
     lk_rel1_cells,
+    lk_rel0_carve,
+    lk_rel1_carve,
     lk_held_cells,
     pf_xoff,
     pf_drop_mode,
     cs_lossless_mask,
     cs_headroom,
+    cs_carve,
     cs_floor,
     cs_alpha,
     cs_ecn_min,
@@ -43,6 +46,10 @@ module kp_admit_pfc_tb (
     ad_dec_valid,
     ad_dec_data,
     ad_pp_occ,
+    ad_pp_occ_all,
+    ad_shared_total,
+    ad_carve_port_used,
+    ad_carve_ev,
     ad_pp_hdrm_nz,
     ad_pp_pending,
     ad_enq_valid,
@@ -98,6 +105,8 @@ module kp_admit_pfc_tb (
   input wire lk_rel1_valid;
   input wire [KP_QID_W-1:0] lk_rel1_qid;
   input wire [KP_PKT_CELLS_W-1:0] lk_rel1_cells;
+  input wire lk_rel0_carve;
+  input wire lk_rel1_carve;
   input wire [KP_CNT_W-1:0] lk_held_cells;
   // verilator lint_off UNUSEDSIGNAL
   input wire [NQ-1:0] pf_xoff;
@@ -105,6 +114,7 @@ module kp_admit_pfc_tb (
   // verilator lint_on UNUSEDSIGNAL
   input wire [NQ-1:0] cs_lossless_mask;
   input wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
+  input wire [NUM_PORTS*KP_CNT_W-1:0] cs_carve;
   input wire [NQ*KP_CNT_W-1:0] cs_floor;
   input wire [NQ*KP_ALPHA_W-1:0] cs_alpha;
   input wire [NQ*KP_CNT_W-1:0] cs_ecn_min;
@@ -121,6 +131,10 @@ module kp_admit_pfc_tb (
   output wire ad_dec_valid;
   output wire [KP_DEC_W-1:0] ad_dec_data;
   output wire [NQ*KP_CNT_W-1:0] ad_pp_occ;
+  output wire [NQ*KP_CNT_W-1:0] ad_pp_occ_all;
+  output wire [KP_CNT_W-1:0] ad_shared_total;
+  output wire [NUM_PORTS*KP_CNT_W-1:0] ad_carve_port_used;
+  output wire [NUM_PORTS*KP_AD_CARVE_EV_W-1:0] ad_carve_ev;
   output wire [NQ-1:0] ad_pp_hdrm_nz;
   output wire [NQ-1:0] ad_pp_pending;
   output wire ad_enq_valid;
@@ -178,14 +192,17 @@ module kp_admit_pfc_tb (
       .qc_init_done(qc_init_done),
       .lk_rel0_valid(lk_rel0_valid),
       .lk_rel0_qid(lk_rel0_qid),
+      .lk_rel0_carve(lk_rel0_carve),
       .lk_rel1_valid(lk_rel1_valid),
       .lk_rel1_qid(lk_rel1_qid),
       .lk_rel1_cells(lk_rel1_cells),
+      .lk_rel1_carve(lk_rel1_carve),
       .lk_held_cells(lk_held_cells),
       .pf_xoff(pfc_xoff),
       .pf_drop_mode(pfc_drop_mode),
       .cs_lossless_mask(cs_lossless_mask),
       .cs_headroom(cs_headroom),
+      .cs_carve(cs_carve),
       .cs_floor(cs_floor),
       .cs_floor_next(cs_floor),
       .cs_alpha(cs_alpha),
@@ -201,12 +218,16 @@ module kp_admit_pfc_tb (
       .ad_dec_valid(ad_dec_valid),
       .ad_dec_data(ad_dec_data),
       .ad_pp_occ(ad_pp_occ),
+      .ad_pp_occ_all(ad_pp_occ_all),
       .ad_pp_hdrm_nz(ad_pp_hdrm_nz),
       .ad_pp_pending(ad_pp_pending),
       .ad_enq_valid(ad_enq_valid),
       .ad_enq_qid(ad_enq_qid),
       .ad_enq_hdrm(ad_enq_hdrm),
       .ad_charged(ad_charged),
+      .ad_shared_total(ad_shared_total),
+      .ad_carve_port_used(ad_carve_port_used),
+      .ad_carve_ev(ad_carve_ev),
       .cnp_tdata(cnp_tdata),
       .cnp_tvalid(cnp_tvalid),
       .cnp_tready(cnp_tready),

@@ -14,6 +14,8 @@ INIT_CYCLES = 4096
 HEADER_QUEUE = 4
 SERVICE_BOUND = 64
 SLOT_PERIOD = 16
+READ_RSP_FIRST = 0x0D
+READ_RSP_ONLY = 0x10
 
 
 class CheckError(AssertionError):
@@ -61,6 +63,8 @@ class AdmissionBench:
         self.release_plan = None
         self.commit_plan = None
         self.releases = []
+        self.carve_releases = []
+        self.driven_releases = []
         self.applied = []
         self.xoff = [0] * self.nq
         self.dropmode = [0] * self.nq
@@ -77,7 +81,7 @@ class AdmissionBench:
         self.check_internal = False
         self.stats = dict(hdr=0, admit=0, mark=0, cnp=0, cnp_drop=0, underflow=0, unknown=0,
                           gen_mismatch=0, unch_mismatch=0, hdrm=0, drops=[0, 0, 0, 0], reads=0,
-                          overrun=0, reserved=0, overrun_port=[0] * self.ports)
+                          overrun=0, reserved=0, overrun_port=[0] * self.ports, carve=0, carve_miss=0)
 
     # setup
     async def start(self, clock=True):
@@ -121,6 +125,8 @@ class AdmissionBench:
         dut.lk_rel1_valid.value = 0
         dut.lk_rel1_qid.value = 0
         dut.lk_rel1_cells.value = 0
+        dut.lk_rel0_carve.value = 0
+        dut.lk_rel1_carve.value = 0
         dut.lk_held_cells.value = 0
         dut.pf_xoff.value = 0
         dut.pf_drop_mode.value = 0
@@ -140,6 +146,7 @@ class AdmissionBench:
         if 'stage1' in parts:
             dut.cs_lossless_mask.value = flat(cfg.lossless, 1)
             dut.cs_headroom.value = flat(cfg.headroom, 15)
+            dut.cs_carve.value = flat(cfg.carve, 15)
             dut.cs_floor.value = flat(cfg.floor, 15)
             dut.cs_alpha.value = flat(cfg.alpha, 4)
             dut.cs_ecn_min.value = flat(cfg.ecn_min, 15)
@@ -187,10 +194,12 @@ class AdmissionBench:
     # stimulus
     def header(self, port=0, prio=0, roce=0, qpn=0, ecn=0, cells=1, opcode=None, psn=None,
                ipv=1, l3off=14):
-        return dict(port=port, prio=prio, roce=roce, qpn=qpn if roce else 0,
-                    opcode=self.rng.randrange(256) if opcode is None else opcode,
+        """A header event; the READ response flag follows the opcode of a RoCEv2 frame."""
+        opcode = self.rng.randrange(256) if opcode is None else opcode
+        return dict(port=port, prio=prio, roce=roce, qpn=qpn if roce else 0, opcode=opcode,
                     psn=self.rng.randrange(1 << 24) if psn is None else psn,
-                    ipv=ipv, l3off=l3off, ecn=ecn, cells=cells)
+                    ipv=ipv, l3off=l3off, ecn=ecn, cells=cells,
+                    readrsp=int(bool(roce) and READ_RSP_FIRST <= opcode <= READ_RSP_ONLY))
 
     def send_header(self, he):
         self.he_queue.append(he)
@@ -278,28 +287,38 @@ class AdmissionBench:
             dut.cs_qp_req_data.value = r['data']
         else:
             dut.cs_qp_req_valid.value = 0
-        # a plan gives the single release of port 0, then the counted
-        # release of port 1 as a queue or a (queue, cells) pair
+        # a plan gives the single release of port 0 as a queue or a (queue,
+        # carved) pair, then the counted release of port 1 as a queue, a
+        # (queue, cells) pair or a (queue, cells, carved) triple
         plan = self.release_plan(self) if self.release_plan else []
         releases = []
         if len(plan) > 0 and plan[0] is not None:
-            releases.append((plan[0], 1))
+            q, carve = plan[0] if isinstance(plan[0], tuple) else (plan[0], False)
+            releases.append((q, 1, bool(carve)))
             dut.lk_rel0_valid.value = 1
-            dut.lk_rel0_qid.value = plan[0]
+            dut.lk_rel0_qid.value = q
+            dut.lk_rel0_carve.value = int(bool(carve))
         else:
             dut.lk_rel0_valid.value = 0
             dut.lk_rel0_qid.value = 0
+            dut.lk_rel0_carve.value = 0
         if len(plan) > 1 and plan[1] is not None:
-            q, k = plan[1] if isinstance(plan[1], tuple) else (plan[1], 1)
-            releases.append((q, k))
+            rel = plan[1] if isinstance(plan[1], tuple) else (plan[1], 1)
+            q, k, carve = rel if len(rel) == 3 else rel + (False,)
+            releases.append((q, k, bool(carve)))
             dut.lk_rel1_valid.value = 1
             dut.lk_rel1_qid.value = q
             dut.lk_rel1_cells.value = k
+            dut.lk_rel1_carve.value = int(bool(carve))
         else:
             dut.lk_rel1_valid.value = 0
             dut.lk_rel1_qid.value = 0
             dut.lk_rel1_cells.value = 0
-        self.releases = releases
+            dut.lk_rel1_carve.value = 0
+        # the plain and the carved releases of this cycle as (queue, cells) pairs
+        self.releases = [(q, k) for q, k, carve in releases if not carve]
+        self.carve_releases = [(q, k) for q, k, carve in releases if carve]
+        self.driven_releases = releases
         dut.lk_held_cells.value = self.held
         dut.pf_xoff.value = flat(self.xoff, 1)
         dut.pf_drop_mode.value = flat(self.dropmode, 1)
@@ -414,7 +433,7 @@ class AdmissionBench:
             model.op_s2(op2, self.xoff, self.dropmode, self.held)
         # releases are registered on entry and reach the counters a cycle later
         model.charge_and_release(op2, self.applied)
-        self.applied = self.releases
+        self.applied = self.driven_releases
         push = op3 is not None and op3.kind == 'hdr' and op3.result['cnp_req']
         if pop:
             model.fifo.popleft()
@@ -425,7 +444,9 @@ class AdmissionBench:
         # predictions for the next cycle
         self.overrun_now = overrun
         nxt = dict(pools=(list(model.fu), list(model.su), list(model.hu), list(model.hpu), model.st),
-                   occ=list(model.occ), hdrm_nz=[int(h != 0) for h in model.hu], ct=model.ct,
+                   occ=list(model.occ), occ_all=[a + b for a, b in zip(model.occ, model.cu)],
+                   cu=list(model.cu), cpu=list(model.cpu), st=model.st,
+                   cev=[[0, 0] for _ in range(self.ports)], hdrm_nz=[int(h != 0) for h in model.hu], ct=model.ct,
                    gev=[0] * 4 + [self.overrun_now], ev=[[0] * 6 for _ in range(self.ports)], dec=None, rsp=None,
                    enq=None, drop=None, lossless_int=0, oev=[0] * self.ports)
         if overrun_port is not None:
@@ -434,7 +455,11 @@ class AdmissionBench:
             nxt['gev'] = list(op2.result['gev']) + [self.overrun_now]
             if op2.kind == 'hdr':
                 res = op2.result
-                if res['admit']:
+                port = res['q'] // PRIOS
+                nxt['cev'][port] = [int(res['carve']), int(res['carve_miss'])]
+                self.stats['carve'] += int(res['carve'])
+                self.stats['carve_miss'] += int(res['carve_miss'])
+                if res['admit'] and not res['carve']:
                     nxt['enq'] = (res['q'], int(res['to_hdrm'] and res['r'] > 0))
                     if res['to_hdrm'] and res['r'] > 0:
                         self.stats['hdrm'] += 1
@@ -467,6 +492,21 @@ class AdmissionBench:
         occ = field_list(int(dut.ad_pp_occ.value), 15, self.nq)
         if occ != exp['occ']:
             self.error(f'ad_pp_occ {occ}, expected {exp["occ"]}')
+        occ_all = field_list(int(dut.ad_pp_occ_all.value), 15, self.nq)
+        if occ_all != exp['occ_all']:
+            self.error(f'ad_pp_occ_all {occ_all}, expected {exp["occ_all"]}')
+        cpu = field_list(int(dut.ad_carve_port_used.value), 15, self.ports)
+        if cpu != exp['cpu']:
+            self.error(f'ad_carve_port_used {cpu}, expected {exp["cpu"]}')
+        if int(dut.ad_shared_total.value) != exp['st']:
+            self.error(f'ad_shared_total {int(dut.ad_shared_total.value)}, expected {exp["st"]}')
+        cev = [field_list(w, 1, 2) for w in field_list(int(dut.ad_carve_ev.value), 2, self.ports)]
+        if cev != exp['cev']:
+            self.error(f'ad_carve_ev {cev}, expected {exp["cev"]}')
+        if self.check_internal:
+            cu = self.read_carve()
+            if cu != exp['cu']:
+                self.error(f'carve_used {cu}, expected {exp["cu"]}')
         hnz = field_list(int(dut.ad_pp_hdrm_nz.value), 1, self.nq)
         if hnz != exp['hdrm_nz']:
             self.error(f'ad_pp_hdrm_nz {hnz}, expected {exp["hdrm_nz"]}')
@@ -557,29 +597,35 @@ class AdmissionBench:
         hpu = [int(counters.g_port[p].headroom_used.value) for p in range(self.ports)]
         return (fu, su, hu, hpu, int(admit.ad_shared_total.value))
 
+    def read_carve(self):
+        counters = self.dut.u_admit.u_queue
+        return [int(counters.g_queue[q].carve_used.value) for q in range(self.nq)]
+
 
 # release plans
 def random_releases(prob, counted=0.0):
     """Release cells that the counters hold, a single cell and a counted release a cycle.
 
     With probability counted the second release takes a random share of its
-    queue's cells instead of one.
+    queue's cells instead of one. Carved cells are released as carved ones,
+    picked with the chance of their share of the queue's cells.
     """
     def plan(bench):
         out = [None, None]
-        avail = list(bench.model.occ)
-        for q, k in bench.releases:
-            avail[q] -= k
+        avail = {False: list(bench.model.occ), True: list(bench.model.cu)}
+        for carve, pairs in ((False, bench.releases), (True, bench.carve_releases)):
+            for q, k in pairs:
+                avail[carve][q] -= k
         for slot in range(2):
             if bench.rng.random() < prob:
-                busy = [q for q in range(bench.nq) if avail[q] > 0]
+                busy = [(q, c) for c in (False, True) for q in range(bench.nq) if avail[c][q] > 0]
                 if busy:
-                    q = bench.rng.choice(busy)
+                    q, carve = bench.rng.choice(busy)
                     k = 1
                     if slot == 1 and bench.rng.random() < counted:
-                        k = bench.rng.randint(1, min(avail[q], 255))
-                    avail[q] -= k
-                    out[slot] = (q, k) if slot == 1 else q
+                        k = bench.rng.randint(1, min(avail[carve][q], 255))
+                    avail[carve][q] -= k
+                    out[slot] = (q, k, carve) if slot == 1 else (q, carve)
         return out
     return plan
 

@@ -20,17 +20,18 @@ LFSR_POLY = 0xB400
 
 # header event fields
 HE = dict(port=(0, 2), prio=(2, 3), roce=(5, 1), qpn=(6, 24), opcode=(30, 8), psn=(38, 24),
-          ipv=(62, 2), l3off=(64, 5), ecn=(69, 2), cells=(71, 8))
+          ipv=(62, 2), l3off=(64, 5), ecn=(69, 2), cells=(71, 8), readrsp=(79, 1))
 # decision fields
 DEC = dict(port=(0, 2), admit=(2, 1), qprio=(3, 3), aprio=(6, 3), cells=(9, 8), roce=(17, 1),
            qpn=(18, 24), gen=(42, 4), opcode=(46, 8), psn=(54, 24), cein=(78, 1), mark=(79, 1),
-           ipv=(80, 2), l3off=(82, 5), qpchg=(87, 1), enqd=(88, 14))
+           ipv=(80, 2), l3off=(82, 5), qpchg=(87, 1), enqd=(88, 14), carve=(102, 1))
 # qp entry fields
 QE = dict(valid=(0, 1), tag=(1, 12), gen=(13, 4), ovr_en=(17, 1), ovr_prio=(18, 3),
           limit=(21, 14), occ=(35, 15), recent=(50, 1), last=(51, 13))
 
 DR_POOL, DR_CAP, DR_QPLIMIT, DR_DROPMODE = 0, 1, 2, 3
 EV_UNKNOWN, EV_ADMIT, EV_MARK, EV_QPLIMIT, EV_CNP_REQ, EV_CNP_DROP = range(6)
+CARVE_EV_ADMIT, CARVE_EV_MISS = range(2)
 GEV_CR_UNKNOWN, GEV_CR_GEN, GEV_CR_UNDERFLOW, GEV_UNCH_GEN = range(4)
 
 ECT0, ECT1, CE = 2, 1, 3
@@ -80,9 +81,11 @@ class Config:
     qp_ecn_max: int = CNT_MAX
     qp_ecn_slope: int = 0
     cnp_interval: int = 50
+    carve: list = None
 
     def __post_init__(self):
         nq = self.ports * PRIOS
+        self.carve = self.carve or [0] * self.ports
         self.lossless = self.lossless or [0] * nq
         self.headroom = self.headroom or [0] * self.ports
         self.floor = self.floor or [0] * nq
@@ -128,6 +131,8 @@ class AdmissionModel:
         self.hu = [0] * nq
         self.occ = [0] * nq
         self.hpu = [0] * cfg.ports
+        self.cu = [0] * nq
+        self.cpu = [0] * cfg.ports
         self.st = 0
         self.ct = 0
         self.lfsr = [LFSR_SEED ^ p for p in range(cfg.ports)]
@@ -187,8 +192,10 @@ class AdmissionModel:
         known = roce and self.known(he['qpn'])
         e = self.entry(he['qpn'])
         lossless = cfg.lossless[q]
+        readrsp = he.get('readrsp', 0)
         res.update(q=q, known=bool(known), admit=False, drop=None, lossless_int=False, force=False,
-                   to_hdrm=False, r=0, qdepth=self.occ[q], qpdepth=e.occ if known else 0)
+                   to_hdrm=False, r=0, qdepth=self.occ[q] + self.cu[q], qpdepth=e.occ if known else 0,
+                   carve=False, carve_miss=False)
         qp_over = known and e.limit != 0 and e.occ + n > e.limit
         if roce and not known:
             pass
@@ -197,6 +204,9 @@ class AdmissionModel:
         elif self.ct + held + n > CELLS - MARGIN:
             res['drop'] = DR_CAP
             res['lossless_int'] = bool(lossless)
+        elif readrsp and self.cpu[port] + n <= cfg.carve[port]:
+            res.update(admit=True, carve=True, f=0, r=0)
+            qp_over = False
         elif qp_over and not lossless:
             res['drop'] = DR_QPLIMIT
         else:
@@ -216,9 +226,12 @@ class AdmissionModel:
             else:
                 res['drop'] = DR_POOL
                 res['lossless_int'] = bool(lossless)
+        if readrsp and not res['carve'] and res['drop'] not in (DR_DROPMODE, DR_CAP) and \
+                not (roce and not known):
+            res['carve_miss'] = cfg.carve[port] != 0
         if res['admit']:
             res['force'] = bool(qp_over)
-            if known:
+            if known and not res['carve']:
                 e.occ = min(e.occ + n, CNT_MAX)
         res['gen'] = e.gen if known else 0
         res['qprio'] = e.ovr_prio if (known and e.ovr_en) else prio
@@ -226,12 +239,17 @@ class AdmissionModel:
     def charge_and_release(self, op, releases):
         """Counter update of one cycle: the stage-2 charge plus the releases.
 
-        Each release is a (queue, cells) pair. Releases of one queue in one
-        cycle are summed and taken headroom first, then shared, then floor.
+        Each release is a (queue, cells, carved) triple. Releases of one queue
+        in one cycle that are not carved are summed and taken headroom first,
+        then shared, then floor. Carved ones are taken from the carve only.
         """
         takes = {}
-        for q, k in releases:
-            takes[q] = takes.get(q, 0) + k
+        carved = [0] * self.nq
+        for q, k, carve in releases:
+            if carve:
+                carved[q] += k
+            else:
+                takes[q] = takes.get(q, 0) + k
         nh = [0] * self.nq
         ns = [0] * self.nq
         nf = [0] * self.nq
@@ -243,10 +261,16 @@ class AdmissionModel:
             res = op.result
             q = res['q']
             port = q // PRIOS
-            self.fu[q] += res['f']
-            self.occ[q] += op.data['cells']
+            if res['carve']:
+                self.cu[q] += op.data['cells']
+                self.cpu[port] += op.data['cells']
+            else:
+                self.occ[q] += op.data['cells']
             self.ct += op.data['cells']
-            if res['to_hdrm']:
+            self.fu[q] += res['f']
+            if res['carve']:
+                pass
+            elif res['to_hdrm']:
                 self.hu[q] += res['r']
                 self.hpu[port] += res['r']
             else:
@@ -259,8 +283,10 @@ class AdmissionModel:
             self.occ[q] -= nh[q] + ns[q] + nf[q]
             self.hpu[q // PRIOS] -= nh[q]
             self.st -= ns[q]
-        self.ct -= sum(k for _, k in releases)
-        for value in self.fu + self.su + self.hu + self.occ + self.hpu + [self.st, self.ct]:
+            self.cu[q] -= carved[q]
+            self.cpu[q // PRIOS] -= carved[q]
+        self.ct -= sum(k for _, k, _ in releases)
+        for value in self.fu + self.su + self.hu + self.occ + self.hpu + self.cu + self.cpu + [self.st, self.ct]:
             assert 0 <= value <= CNT_MAX, 'counter out of range in the model'
 
     def op_s3(self, op, now):
@@ -307,7 +333,8 @@ class AdmissionModel:
             cells=he['cells'], roce=roce, qpn=he['qpn'] if roce else 0,
             gen=res['gen'], opcode=he['opcode'] if roce else 0, psn=he['psn'] if roce else 0,
             cein=int(he['ecn'] == CE), mark=int(res['mark']), ipv=he['ipv'], l3off=he['l3off'],
-            qpchg=int(res['admit'] and res['known']), enqd=min(res['qdepth'], DEPTH_MAX)))
+            qpchg=int(res['admit'] and res['known'] and not res['carve']),
+            enqd=min(res['qdepth'], DEPTH_MAX), carve=int(res['carve'])))
 
     def events(self, op):
         he = op.data
