@@ -10,6 +10,16 @@ module kp_admit_chk #(
     input logic                       clk,
     input logic                       rst_n,
     input logic                       ad_charge_s2,
+    input logic                       ad_charge_carve,
+    input logic [      QID_W-3-1:0]   ad_port_s2,
+    input logic [          CNT_W-1:0] ad_carve_size_s2,
+    input logic [          CNT_W-1:0] ad_carve_port_used_s2,
+    input logic [          CNT_W-1:0] ad_occ_all_s2,
+    input logic [       NQ*CNT_W-1:0] ad_occ_all,
+    input logic [       NQ*CNT_W-1:0] ad_carve_used,
+    input logic [NUM_PORTS*CNT_W-1:0] ad_carve_port_used,
+    input logic                       lk_rel0_carve,
+    input logic                       lk_rel1_carve,
     input logic [          QID_W-1:0] ad_qid_s2,
     input logic [        CELLS_W-1:0] ad_cells_s2,
     input logic                       lk_rel0_valid,
@@ -60,7 +70,11 @@ module kp_admit_chk #(
   logic rel1_valid_q;
   logic [QID_W-1:0] rel1_qid_q;
   logic [CELLS_W-1:0] rel1_cells_q;
+  logic rel0_carve_q;
+  logic rel1_carve_q;
   int released_q[NQ];
+  int carve_released_q[NQ];
+  int carve_port_released_q[NUM_PORTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,12 +90,19 @@ module kp_admit_chk #(
     rel0_qid_q <= lk_rel0_qid;
     rel1_qid_q <= lk_rel1_qid;
     rel1_cells_q <= lk_rel1_cells;
+    rel0_carve_q <= lk_rel0_carve;
+    rel1_carve_q <= lk_rel1_carve;
   end
 
+  // plain releases take the pools, carved ones the carve
   always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) carve_port_released_q[p] = 0;
     for (int q = 0; q < NQ; q++) begin
-      released_q[q] = ((rel0_valid_q && (int'(rel0_qid_q) == q)) ? 1 : 0) +
-          ((rel1_valid_q && (int'(rel1_qid_q) == q)) ? int'(rel1_cells_q) : 0);
+      released_q[q] = ((rel0_valid_q && !rel0_carve_q && (int'(rel0_qid_q) == q)) ? 1 : 0) +
+          ((rel1_valid_q && !rel1_carve_q && (int'(rel1_qid_q) == q)) ? int'(rel1_cells_q) : 0);
+      carve_released_q[q] = ((rel0_valid_q && rel0_carve_q && (int'(rel0_qid_q) == q)) ? 1 : 0) +
+          ((rel1_valid_q && rel1_carve_q && (int'(rel1_qid_q) == q)) ? int'(rel1_cells_q) : 0);
+      carve_port_released_q[q/PRIOS] += carve_released_q[q];
     end
   end
 
@@ -94,7 +115,7 @@ module kp_admit_chk #(
     end else begin
       for (int q = 0; q < NQ; q++) begin
         shadow[q] <= shadow[q] + ((ad_charge_s2 && (int'(ad_qid_s2) == q)) ? int'(ad_cells_s2) : 0) -
-            released_q[q];
+            released_q[q] - carve_released_q[q];
       end
     end
   end
@@ -105,17 +126,22 @@ module kp_admit_chk #(
 
   // sums over queues
   int hdrm_sum[NUM_PORTS];
+  int carve_sum[NUM_PORTS];
   int shared_sum;
   int occ_sum;
 
   always_comb begin
     shared_sum = 0;
     occ_sum = 0;
-    for (int p = 0; p < NUM_PORTS; p++) hdrm_sum[p] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hdrm_sum[p] = 0;
+      carve_sum[p] = 0;
+    end
     for (int q = 0; q < NQ; q++) begin
       shared_sum += int'(ad_shared_used[q*CNT_W+:CNT_W]);
-      occ_sum += int'(ad_occ[q*CNT_W+:CNT_W]);
+      occ_sum += int'(ad_occ_all[q*CNT_W+:CNT_W]);
       hdrm_sum[q/PRIOS] += int'(ad_hdrm_used[q*CNT_W+:CNT_W]);
+      carve_sum[q/PRIOS] += int'(ad_carve_used[q*CNT_W+:CNT_W]);
     end
   end
 
@@ -140,7 +166,31 @@ module kp_admit_chk #(
       (ad_shared_used_s2 == ad_shared_used[sel_q*CNT_W+:CNT_W]) &&
       (ad_hdrm_used_s2 == ad_hdrm_used[sel_q*CNT_W+:CNT_W]) &&
       (ad_occ_s2 == ad_occ[sel_q*CNT_W+:CNT_W]) &&
-      (ad_hdrm_port_used_s2 == ad_hdrm_port_used[sel_p*CNT_W+:CNT_W]));
+      (ad_occ_all_s2 == ad_occ_all[sel_q*CNT_W+:CNT_W]) &&
+      (ad_hdrm_port_used_s2 == ad_hdrm_port_used[sel_p*CNT_W+:CNT_W]) &&
+      (ad_carve_port_used_s2 == ad_carve_port_used[sel_p*CNT_W+:CNT_W]));
+
+  // a carve admission fits the CARVE it was judged against, and stays within it
+  int carve_port_s2;
+
+  always_comb carve_port_s2 = int'(ad_port_s2) % NUM_PORTS;
+
+  a_carve_fits :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) ad_charge_carve |->
+      int'(ad_carve_port_used_s2) + int'(ad_cells_s2) <= int'(ad_carve_size_s2));
+
+  a_carve_within :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) ad_charge_carve |=>
+      int'(ad_carve_port_used[$past(carve_port_s2)*CNT_W+:CNT_W]) <= int'($past(ad_carve_size_s2)));
+
+  // A carved decision leaves the floor, shared and headroom counters of its
+  // queue as the releases alone make them, so the decision behind it sees
+  // no pool charge from it.
+  a_carve_no_pool :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) ad_charge_carve |=>
+      (ad_floor_used[$past(sel_q)*CNT_W+:CNT_W] == $past(ad_floor_used_rel[sel_q*CNT_W+:CNT_W])) &&
+      (ad_shared_used[$past(sel_q)*CNT_W+:CNT_W] == $past(ad_shared_used_rel[sel_q*CNT_W+:CNT_W])) &&
+      (ad_hdrm_used[$past(sel_q)*CNT_W+:CNT_W] == $past(ad_hdrm_used_rel[sel_q*CNT_W+:CNT_W])));
 
   // the release of the selected queue, split apart, matches the queue's own
   a_sel_release :
@@ -198,6 +248,14 @@ module kp_admit_chk #(
     a_port_headroom :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
         int'(ad_hdrm_port_used[p*CNT_W+:CNT_W]) == hdrm_sum[p]);
+
+    a_port_carve :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        int'(ad_carve_port_used[p*CNT_W+:CNT_W]) == carve_sum[p]);
+
+    a_port_carve_release :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        carve_port_released_q[p] <= int'(ad_carve_port_used[p*CNT_W+:CNT_W]));
   end
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
@@ -205,6 +263,8 @@ module kp_admit_chk #(
     wire [CNT_W-1:0] shared_used = ad_shared_used[q*CNT_W+:CNT_W];
     wire [CNT_W-1:0] headroom_used = ad_hdrm_used[q*CNT_W+:CNT_W];
     wire [CNT_W-1:0] occ = ad_occ[q*CNT_W+:CNT_W];
+    wire [CNT_W-1:0] occ_all = ad_occ_all[q*CNT_W+:CNT_W];
+    wire [CNT_W-1:0] carve_used = ad_carve_used[q*CNT_W+:CNT_W];
     wire [COUNT_W-1:0] released = COUNT_W'(released_q[q]);
     wire [CELLS_W-1:0] charged = (ad_charge_s2 && (int'(ad_qid_s2) == q)) ? ad_cells_s2 : '0;
 
@@ -213,15 +273,23 @@ module kp_admit_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
         int'(occ) == int'(floor_used) + int'(shared_used) + int'(headroom_used));
 
+    a_occ_all_pools :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        int'(occ_all) == int'(floor_used) + int'(shared_used) + int'(headroom_used) + int'(carve_used));
+
     a_occ_shadow :
-    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) int'(occ) == shadow[q]);
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) int'(occ_all) == shadow[q]);
+
+    a_carve_release :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        carve_released_q[q] <= int'(carve_used));
 
     // counters never wrap
     a_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) int'(released) <= int'(occ));
 
     a_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) int'(occ) + int'(charged) <= CNT_MAX);
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) int'(occ_all) + int'(charged) <= CNT_MAX);
   end
 
 endmodule
@@ -238,6 +306,16 @@ bind kp_admit kp_admit_chk #(
     .clk                   (clk),
     .rst_n                 (rst_n),
     .ad_charge_s2          (ad_charge_s2),
+    .ad_charge_carve       (ad_charge_carve),
+    .ad_port_s2            (ad_port_s2),
+    .ad_carve_size_s2      (ad_carve_size_s2),
+    .ad_carve_port_used_s2 (ad_carve_port_used_s2),
+    .ad_occ_all_s2         (ad_occ_all_s2),
+    .ad_occ_all            (ad_occ_all),
+    .ad_carve_used         (ad_carve_used),
+    .ad_carve_port_used    (ad_carve_port_used),
+    .lk_rel0_carve         (lk_rel0_carve),
+    .lk_rel1_carve         (lk_rel1_carve),
     .ad_qid_s2             (ad_qid_s2),
     .ad_cells_s2           (ad_cells_s2),
     .lk_rel0_valid         (lk_rel0_valid),

@@ -38,7 +38,8 @@ module kp_qpctx_chk #(
     input logic               qc_apply_s2,
     input logic               qc_install_s2,
     input logic [CELLS_W-1:0] qc_cells_s2,
-    input logic               ad_admit_s2
+    input logic               ad_admit_s2,
+    input logic               ad_carve_s2
 );
 
   localparam int OCC_MAX = (1 << OCC_W) - 1;
@@ -55,7 +56,7 @@ module kp_qpctx_chk #(
   always_comb begin
     occ_after = occ_shadow[qc_idx_s2];
     case (qc_op_s2)
-      OP_HDR: if (qc_apply_s2 && ad_admit_s2) occ_after = occ_after + int'(qc_cells_s2);
+      OP_HDR: if (qc_apply_s2 && ad_admit_s2 && !ad_carve_s2) occ_after = occ_after + int'(qc_cells_s2);
       OP_UNCH, OP_CREDIT: if (qc_apply_s2) occ_after = occ_after - int'(qc_cells_s2);
       OP_WRITE: if (qc_install_s2) occ_after = 0;
       default: ;
@@ -213,5 +214,6 @@ bind kp_qpctx kp_qpctx_chk #(
     .qc_apply_s2    (qc_apply_s2),
     .qc_install_s2  (qc_install_s2),
     .qc_cells_s2    (qc_cells_s2),
-    .ad_admit_s2    (ad_admit_s2)
+    .ad_admit_s2    (ad_admit_s2),
+    .ad_carve_s2    (ad_carve_s2)
 );

@@ -8,7 +8,7 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / 'kp_qpctx'))
 
-from adm_bench import AdmissionBench, CheckError, random_config, random_releases  # noqa: E402
+from adm_bench import AdmissionBench, CheckError, field_list, random_config, random_releases  # noqa: E402
 from adm_model import (CNT_MAX, DR_CAP, DR_DROPMODE, DR_POOL, DR_QPLIMIT, ECT0,  # noqa: E402
                        EV_QPLIMIT, EV_UNKNOWN, Config)
 
@@ -560,3 +560,338 @@ async def enqueue_depth_at_cap(dut):
         raise CheckError(f'depth at the cap {depths(bench, 1)}, expected {[CAP]}')
     if CAP > DEPTH_MAX:
         raise CheckError('the cap is above the depth field')
+
+
+READ_ONLY = 0x10
+READ_FIRST = 0x0D
+SEND_ONLY = 0x04
+CARVE_QPN = (3 << 12) | 77
+
+
+async def carve_bench(case, seed, carve, qp_limit=0, **kw):
+    """A bench with the given CARVE per port and one known QP for the READ responses."""
+    ports = ports_of(case.dut)
+    bench = await case.bench(seed, carve=carve, **kw)
+    bench.qp_write(CARVE_QPN & 0xFFF, 1, CARVE_QPN >> 12, limit=qp_limit)
+    await bench.drain()
+    if len(carve) != ports:
+        raise CheckError('one CARVE per port')
+    return bench
+
+
+def response(port, prio, cells, opcode=READ_ONLY, ecn=0):
+    return dict(port=port, prio=prio, roce=1, qpn=CARVE_QPN, opcode=opcode, cells=cells, ecn=ecn)
+
+
+async def carve_verdict(bench, **he):
+    """Send one header event and return (admitted, carved, drop reason or None)."""
+    admitted, reason = await verdict(bench, **he)
+    return admitted, bench.dut_decisions[-1]['carve'] == 1, reason
+
+
+def expect_carve(got, admitted, carved, reason, what):
+    if got != (admitted, carved, reason):
+        raise CheckError(f'{what}: got {got}, expected {(admitted, carved, reason)}')
+
+
+def carve_counts(bench, port, q):
+    """carve_used of the queue, carve_port_used of the port and the queue's pools."""
+    fu, su, hu, hpu, st = bench.read_pools()
+    carve_used = bench.read_carve()[q]
+    carve_port = int(bench.dut.u_admit.u_queue.g_carve[port].carve_used.value)
+    return dict(carve=carve_used, port=carve_port, floor=fu[q], shared=su[q], hdrm=hu[q], total=st,
+                charged=int(bench.dut.ad_charged.value))
+
+
+def expect_counts(bench, port_index, q, what, **want):
+    got = carve_counts(bench, port_index, q)
+    diff = {k: (got[k], v) for k, v in want.items() if got[k] != v}
+    if diff:
+        raise CheckError(f'{what}: counters differ (got, expected): {diff}')
+
+
+async def qp_occupancy(bench):
+    bench.qp_read(CARVE_QPN & 0xFFF)
+    await bench.drain()
+    return bench.responses[-1] >> 35 & 0x7FFF
+
+
+@cocotb.test()
+async def carve_hit_and_miss(dut):
+    """A READ response fits the carve exactly, misses by one cell and is counted only with CARVE set."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    port, prio = ports - 1, 2
+    q = qid(port, prio)
+    carve = [0] * ports
+    carve[port] = 10
+    bench = await carve_bench(case, SEED + 60, carve, shared_pool=0)
+    expect_carve(await carve_verdict(bench, **response(port, prio, 6)), True, True, None, 'carve 6 of 10')
+    expect_counts(bench, port, q, 'after 6', carve=6, port=6, floor=0, shared=0, hdrm=0, total=0, charged=6)
+    # 6 + 5 > 10 misses and finds no pool
+    expect_carve(await carve_verdict(bench, **response(port, prio, 5)), False, False, DR_POOL, 'carve miss')
+    if (bench.stats['carve'], bench.stats['carve_miss']) != (1, 1):
+        raise CheckError(f'carve events {bench.stats["carve"]}, {bench.stats["carve_miss"]}, expected 1, 1')
+    # 6 + 4 = 10 fits exactly, on another queue of the port
+    expect_carve(await carve_verdict(bench, **response(port, 5, 4, opcode=READ_FIRST)), True, True, None,
+                 'carve filled exactly')
+    expect_counts(bench, port, qid(port, 5), 'full', carve=4, port=10, charged=10)
+    # other opcodes and other ports are never carved
+    expect_carve(await carve_verdict(bench, **response(port, prio, 1, opcode=SEND_ONLY)), False, False, DR_POOL,
+                 'a SEND is not carved')
+    expect_carve(await carve_verdict(bench, port=port, prio=prio, cells=1, opcode=READ_ONLY), False, False,
+                 DR_POOL, 'not RoCEv2')
+    if ports > 1:
+        misses = bench.stats['carve_miss']
+        expect_carve(await carve_verdict(bench, **response(0, prio, 1)), False, False, DR_POOL,
+                     'CARVE 0 on port 0')
+        if bench.stats['carve_miss'] != misses:
+            raise CheckError('a miss was counted on a port whose CARVE is 0')
+    if bench.stats['carve_miss'] != 1:
+        raise CheckError(f'{bench.stats["carve_miss"]} carve misses, expected 1')
+    # with CARVE 0 the READ response is admitted as without the carve, and no miss is counted
+    bench = await carve_bench(case, SEED + 61, [0] * ports, shared_pool=100, alpha=[7] * (ports * 8))
+    expect_carve(await carve_verdict(bench, **response(port, prio, 3)), True, False, None, 'no carve')
+    expect_counts(bench, port, q, 'no carve', carve=0, port=0, shared=3, total=3, charged=3)
+    if bench.stats['carve_miss'] != 0:
+        raise CheckError('a miss was counted with CARVE 0')
+    # drop mode and the cap come before the carve and are not misses
+    bench = await carve_bench(case, SEED + 62, carve, shared_pool=0)
+    bench.dropmode[q] = 1
+    expect_carve(await carve_verdict(bench, **response(port, prio, 1)), False, False, DR_DROPMODE, 'drop mode')
+    bench.dropmode[q] = 0
+    bench.held = CAP
+    expect_carve(await carve_verdict(bench, **response(port, prio, 1)), False, False, DR_CAP, 'cap')
+    if bench.stats['carve_miss'] != 0:
+        raise CheckError('a miss was counted for a frame dropped before the carve check')
+
+
+@cocotb.test()
+async def carve_skips_qp_limit(dut):
+    """A carved frame skips the QP limit, is never forced to mark and leaves the QP occupancy alone."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    port = ports - 1
+    lossless = [0] * nq
+    lossless[qid(port, 4)] = 1
+    carve = [0] * ports
+    carve[port] = 100
+    for prio in (0, 4):
+        bench = await carve_bench(case, SEED + 63 + prio, carve, qp_limit=5, lossless=lossless, shared_pool=0)
+        events = len(bench.dut_events)
+        expect_carve(await carve_verdict(bench, **response(port, prio, 20, ecn=ECT0)), True, True, None,
+                     f'prio {prio}: carved over the QP limit')
+        if bench.dut_decisions[-1]['mark'] != 0:
+            raise CheckError(f'prio {prio}: a carved frame was marked for its QP limit')
+        if any(ev[port][EV_QPLIMIT] for ev in bench.dut_events[events:]):
+            raise CheckError(f'prio {prio}: QP_LIMIT_MARK was counted for a carved frame')
+        if bench.dut_decisions[-1]['qpchg'] != 0:
+            raise CheckError(f'prio {prio}: a carved decision says the QP was charged')
+        if await qp_occupancy(bench) != 0:
+            raise CheckError(f'prio {prio}: the QP occupancy was charged for a carved frame')
+
+
+@cocotb.test()
+async def carve_lowered(dut):
+    """CARVE lowered below its use: every READ response misses until the use drains below it."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    port, prio = 0, 6
+    q = qid(port, prio)
+    carve = [0] * ports
+    carve[port] = 20
+    bench = await carve_bench(case, SEED + 70, carve, shared_pool=0)
+    expect_carve(await carve_verdict(bench, **response(port, prio, 15)), True, True, None, 'carve 15 of 20')
+    new = Config(ports=ports, carve=list(carve), shared_pool=0)
+    new.carve[port] = 10
+    bench.commit(new, bench.cycle + 1)
+    await bench.run(4)
+    expect_carve(await carve_verdict(bench, **response(port, prio, 1)), False, False, DR_POOL, 'above CARVE')
+    expect_counts(bench, port, q, 'lowered', carve=15, port=15)
+    # six carved cells leave in one cycle, a single cell and a counted release of five
+    start = bench.cycle + 1
+    bench.release_plan = lambda b: [(q, True), (q, 5, True)] if b.cycle == start else []
+    await bench.run(5)
+    bench.release_plan = None
+    expect_counts(bench, port, q, 'drained to 9', carve=9, port=9, charged=9)
+    expect_carve(await carve_verdict(bench, **response(port, prio, 1)), True, True, None, '9 + 1 fits 10')
+    expect_carve(await carve_verdict(bench, **response(port, prio, 1)), False, False, DR_POOL, '10 + 1 misses')
+    if bench.stats['carve_miss'] != 2:
+        raise CheckError(f'{bench.stats["carve_miss"]} misses, expected 2')
+
+
+@cocotb.test()
+async def carve_release(dut):
+    """Carved releases of single cells and counted ones, beside plain releases of the same queue."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    port, prio = ports - 1, 1
+    q = qid(port, prio)
+    floor = [0] * nq
+    floor[q] = 4
+    carve = [0] * ports
+    carve[port] = 300
+    bench = await carve_bench(case, SEED + 71, carve, floor=floor, shared_pool=100, alpha=[7] * nq)
+    expect_carve(await carve_verdict(bench, port=port, prio=prio, cells=6), True, False, None, 'floor 4, shared 2')
+    expect_carve(await carve_verdict(bench, **response(port, prio, 40)), True, True, None, 'carve 40')
+    expect_counts(bench, port, q, 'start', carve=40, port=40, floor=4, shared=2, total=2, charged=46)
+
+    async def plan(pair, what, **want):
+        await bench.clear_of_slots()
+        start = bench.cycle
+        bench.release_plan = lambda b: pair if b.cycle == start else []
+        await bench.run(4)
+        bench.release_plan = None
+        expect_counts(bench, port, q, what, **want)
+
+    await plan([(q, True)], 'one carved cell', carve=39, port=39, floor=4, shared=2, charged=45)
+    await plan([None, (q, 9, True)], 'nine carved cells counted', carve=30, port=30, shared=2, charged=36)
+    await plan([(q, True), (q, 10, True)], 'both carved', carve=19, port=19, shared=2, charged=25)
+    await plan([q, (q, 10, True)], 'plain single, carved counted', carve=9, port=9, shared=1, charged=14)
+    await plan([(q, True), (q, 2)], 'carved single, plain counted', carve=8, port=8, floor=3, shared=0,
+               charged=11)
+    # the rollback of a failed carved frame: the whole charge back in one counted release and no uncharge
+    occ = await qp_occupancy(bench)
+    await plan([None, (q, 8, True)], 'rollback of the carve', carve=0, port=0, floor=3, charged=3)
+    if await qp_occupancy(bench) != occ:
+        raise CheckError('the QP occupancy moved with a carved rollback')
+    if bench.stats['unch_mismatch'] != 0:
+        raise CheckError('an uncharge was counted for a carved rollback')
+
+
+async def pair_run(case, seed, first, second, same_queue, lossless, xoff, cells=5):
+    """Two frames of one port back to back, each a READ response or not, checked cycle by cycle.
+
+    The READ responses are of the given cells, into a carve of 12 that holds 2.
+    """
+    ports = ports_of(case.dut)
+    nq = ports * 8
+    port = ports - 1
+    prios = (3, 3) if same_queue else (3, 6)
+    ll = [0] * nq
+    if lossless:
+        for p in prios:
+            ll[qid(port, p)] = 1
+    floor = [0] * nq
+    floor[qid(port, 3)] = 2
+    headroom = [0] * ports
+    headroom[port] = 30
+    carve = [0] * ports
+    carve[port] = 12
+    bench = await carve_bench(case, seed, carve, lossless=ll, floor=floor, headroom=headroom, shared_pool=40,
+                              alpha=[7] * nq)
+    # a first charge leaves room for one carved frame of 7 but not two
+    expect_carve(await carve_verdict(bench, **response(port, prios[0], 2)), True, True, None, 'carve 2')
+    expect_carve(await carve_verdict(bench, port=port, prio=prios[0], cells=1), True, False, None, 'floor 1')
+    for p in prios:
+        bench.xoff[qid(port, p)] = int(xoff)
+    await bench.clear_of_slots()
+    for p, carved in zip(prios, (first, second)):
+        if carved:
+            bench.send_header(bench.header(**response(port, p, cells)))
+        else:
+            bench.send_header(bench.header(port=port, prio=p, cells=4, ecn=ECT0))
+    await bench.drain()
+    return bench, [d['carve'] for d in bench.dut_decisions[-2:]]
+
+
+@cocotb.test()
+async def carve_back_to_back(dut):
+    """Carved and ordinary frames of one queue and of one port back to back, in every order."""
+    case = Case(dut)
+    seed = SEED + 80
+    runs = 0
+    for same_queue in (True, False):
+        for lossless, xoff in ((False, False), (True, False), (True, True)):
+            for first in (True, False):
+                for second in (True, False):
+                    bench, got = await pair_run(case, seed, first, second, same_queue, lossless, xoff)
+                    seed += 1
+                    runs += 1
+                    if got != [int(first), int(second)]:
+                        raise CheckError(f'carved bits {got}, expected {[int(first), int(second)]}')
+                    if xoff and not (first and second) and bench.stats['hdrm'] == 0:
+                        raise CheckError('the ordinary frame in XOFF did not go to headroom')
+    # two READ responses of 6 after 2: the second finds 8 of 12 used and misses
+    port = ports_of(dut) - 1
+    for same_queue in (True, False):
+        bench, got = await pair_run(case, seed, True, True, same_queue, False, False, cells=6)
+        seed += 1
+        if got != [1, 0]:
+            raise CheckError(f'two READ responses of 6 back to back: carved bits {got}, expected [1, 0]')
+        if int(bench.dut.u_admit.u_queue.g_carve[port].carve_used.value) != 8:
+            raise CheckError('the second READ response of 6 was charged to the carve')
+    dut._log.info(f'{runs} pairs checked against the model')
+
+
+@cocotb.test()
+async def carve_depth(dut):
+    """The enqueue depth counts carved cells, while the PFC occupancy leaves them out."""
+    case = Case(dut)
+    ports = ports_of(dut)
+    nq = ports * 8
+    port, prio = ports - 1, 7
+    q = qid(port, prio)
+    carve = [0] * ports
+    carve[port] = 100
+    floor = [0] * nq
+    floor[q] = 50
+    bench = await carve_bench(case, SEED + 90, carve, floor=floor, shared_pool=0)
+    await bench.clear_of_slots()
+    run = [(True, 5), (False, 3), (True, 7), (False, 2)]
+    for carved, cells in run:
+        if carved:
+            bench.send_header(bench.header(**response(port, prio, cells)))
+        else:
+            bench.send_header(bench.header(port=port, prio=prio, cells=cells))
+    await bench.drain()
+    want = [0, 5, 8, 15]
+    if depths(bench, len(run)) != want:
+        raise CheckError(f'depths {depths(bench, len(run))}, expected {want}')
+    occ = field_list(int(bench.dut.ad_pp_occ.value), 15, nq)[q]
+    occ_all = field_list(int(bench.dut.ad_pp_occ_all.value), 15, nq)[q]
+    if (occ, occ_all) != (5, 17):
+        raise CheckError(f'PFC and whole occupancy {(occ, occ_all)}, expected {(5, 17)}')
+
+
+@cocotb.test()
+async def carve_random(dut):
+    """Random READ responses and other frames, with plain and carved releases, every counter checked each cycle."""
+    ports = ports_of(dut)
+    rng = random.Random(SEED + 100)
+    clock = True
+    for round_ in range(4):
+        cfg = random_config(rng, ports, roomy=False)
+        cfg.carve = [rng.choice([6, 30, 200]) if p == round_ % ports else rng.choice([0, 6, 30, 200])
+                     for p in range(ports)]
+        bench = AdmissionBench(dut, cfg, SEED + 110 + round_, max_cycles=20000)
+        bench.check_internal = True
+        await bench.start(clock=clock)
+        clock = False
+        tags = [5, 6]
+        for idx, tag in enumerate(tags):
+            bench.qp_write(200 + idx, 1, tag, limit=rng.choice([0, 4, 40]))
+        await bench.drain()
+        bench.release_plan = random_releases(0.4, counted=0.3)
+
+        def traffic(b):
+            if not b.he_queue and b.rng.random() < 0.7:
+                idx = b.rng.randrange(2)
+                roce = b.rng.random() < 0.7
+                opcode = b.rng.choice([READ_ONLY, READ_FIRST, 0x0E, 0x0F, SEND_ONLY, 0x11])
+                b.send_header(b.header(port=b.rng.randrange(ports), prio=b.rng.randrange(8), roce=int(roce),
+                                       qpn=(tags[idx] << 12) | (200 + idx), opcode=opcode,
+                                       cells=b.rng.choice([1, 1, 2, 5, 20]), ecn=b.rng.randrange(4)))
+            if b.rng.random() < 0.03:
+                b.xoff[b.rng.randrange(b.nq)] ^= 1
+            if b.rng.random() < 0.01:
+                b.held = b.rng.choice([0, 0, CAP - 100, CAP - 10])
+
+        await bench.run(6000, driver=traffic)
+        bench.release_plan = None
+        await bench.drain()
+        dut._log.info(f'round {round_}: {bench.stats}')
+        if bench.stats['carve'] == 0 or bench.stats['carve_miss'] == 0:
+            raise CheckError(f'round {round_} reached too few carve cases: {bench.stats}')
