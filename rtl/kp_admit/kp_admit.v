@@ -264,8 +264,7 @@ module kp_admit (
   assign ad_qdepth_fwd_s2 = ad_byp_all_s2;
 
   // releases are registered on entry, decoded per queue, and applied in the
-  // next cycle
-  // a carved release goes to the carve counters only
+  // next cycle; a carved release goes to the carve counters only
   wire ad_rel0_pool = lk_rel0_valid && !lk_rel0_carve;
   wire ad_rel1_pool = lk_rel1_valid && !lk_rel1_carve;
   wire ad_rel0_carve = lk_rel0_valid && lk_rel0_carve;
@@ -300,6 +299,7 @@ module kp_admit (
   reg [NQ*COUNT_W-1:0] ad_rel_carve_q;
   reg [NUM_PORTS*COUNT_W-1:0] ad_rel_carve_port_q;
   reg ad_rel_carve_any_q;
+  integer rp;
   wire ad_rel_carve_in = ad_rel0_carve || ad_rel1_carve;
   wire ad_clk_rel_carve;
 
@@ -321,12 +321,12 @@ module kp_admit (
             ((ad_rel1_carve && (lk_rel1_qid == rq[KP_QID_W-1:0])) ? {1'b0, lk_rel1_cells} : {COUNT_W{1'b0}}) +
             {{(COUNT_W - 1) {1'b0}}, ad_rel0_carve && (lk_rel0_qid == rq[KP_QID_W-1:0])};
       end
-      for (rq = 0; rq < NUM_PORTS; rq = rq + 1) begin
-        ad_rel_carve_port_q[rq*COUNT_W+:COUNT_W] <=
-            ((ad_rel1_carve && ((lk_rel1_qid[KP_QID_W-1:KP_PRIO_W] & PORT_MASK) == rq[KP_PORT_W-1:0])) ?
+      for (rp = 0; rp < NUM_PORTS; rp = rp + 1) begin
+        ad_rel_carve_port_q[rp*COUNT_W+:COUNT_W] <=
+            ((ad_rel1_carve && ((lk_rel1_qid[KP_QID_W-1:KP_PRIO_W] & PORT_MASK) == rp[KP_PORT_W-1:0])) ?
             {1'b0, lk_rel1_cells} : {COUNT_W{1'b0}}) +
             {{(COUNT_W - 1) {1'b0}}, ad_rel0_carve && ((lk_rel0_qid[KP_QID_W-1:KP_PRIO_W] & PORT_MASK) ==
-            rq[KP_PORT_W-1:0])};
+            rp[KP_PORT_W-1:0])};
       end
       ad_rel_carve_any_q <= ad_rel_carve_in;
     end

@@ -415,3 +415,44 @@ async def leave_random_traffic(dut):
                       f'so it did not reach the case')
     if errors:
         raise CheckError('\n'.join(errors[:5]))
+
+
+@cocotb.test()
+async def carve_never_pauses(dut):
+    """A carved enqueue never enters XOFF, and a carved release never leaves it."""
+    bench, rule, port, q = await setup(dut, SEED + 5)
+    bench.cfg.carve[port] = 60
+    bench.drive_set(bench.cfg, ('stage1',))
+    qpn = (9 << 12) | 33
+    bench.qp_write(33, 1, 9)
+    await bench.drain()
+    start = bench.cycle
+    he = bench.header(port=port, prio=PRIO, roce=1, qpn=qpn, opcode=0x10, cells=40)
+    he['tag'] = 'carved'
+    bench.send_header(he)
+    await bench.drain()
+    await bench.run(6)
+    if not rule.decisions['carved'][1] or bench.dut_decisions[-1]['carve'] != 1:
+        raise CheckError('the READ response was not carved')
+    errors = check_every_cycle(rule, start, bench.cycle, 'carved enqueue')
+    if any(rule.seen[c] for c in range(start, bench.cycle)):
+        errors.append('a carved enqueue of 40 cells put the queue in XOFF')
+    if any(rule.frames[c][0] for c in range(start, bench.cycle)):
+        errors.append('a carved enqueue sent a PFC frame')
+    # an ordinary frame takes the queue into XOFF, and the carved cells leave without a leave
+    frame(bench, port, 'plain', 6)
+    await bench.drain()
+    await bench.run(4)
+    if not rule.seen[bench.cycle - 1]:
+        errors.append('the ordinary frame did not take the queue into XOFF')
+    span = bench.cycle
+    await bench.clear_of_slots()
+    begin = bench.cycle
+    bench.release_plan = lambda b: [(q, True), (q, 39, True)] if b.cycle == begin else []
+    await bench.run(8)
+    bench.release_plan = None
+    errors += check_every_cycle(rule, span, bench.cycle, 'carved release')
+    if not all(rule.seen[c] for c in range(span, bench.cycle)):
+        errors.append('a carved release took the queue out of XOFF')
+    if errors:
+        raise CheckError('\n'.join(errors[:5]))
