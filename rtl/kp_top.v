@@ -183,6 +183,9 @@ module kp_top (
   wire [1:0] ad_drop_reason;
   wire ad_int_lossless;
   wire ad_busy;
+  wire [NUM_PORTS*KP_AD_CARVE_EV_W-1:0] ad_carve_ev;
+  wire [NUM_PORTS*KP_CNT_W-1:0] ad_carve_port_used;
+  wire [KP_CNT_W-1:0] ad_shared_total;
   wire qc_init_done;
   wire qc_unch_ready;
   wire qc_cr_ready;
@@ -274,6 +277,7 @@ module kp_top (
   wire [NUM_PORTS*16-1:0] cs_pause_quanta;
   wire [NUM_PORTS*20-1:0] cs_refresh;
   wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
+  wire [NUM_PORTS*KP_CNT_W-1:0] cs_carve;
   wire [NQ*KP_CNT_W-1:0] cs_floor;
   wire [NQ*KP_CNT_W-1:0] cs_floor_next;
   wire [NQ*KP_ALPHA_W-1:0] cs_alpha;
@@ -716,6 +720,7 @@ module kp_top (
     .ig_ev(ig_ev),
     .ic_ev(ic_ev),
     .ad_ev(ad_ev),
+    .ad_carve_ev(ad_carve_ev),
     .ad_gev(ad_gev),
     .ad_overrun_ev(ad_overrun_ev),
     .ad_drop_valid(ad_drop_valid),
@@ -745,6 +750,8 @@ module kp_top (
     .pr_busy(pr_busy),
     .lk_used_cells(lk_used_cells),
     .ad_charged(ad_charged),
+    .ad_shared_total(ad_shared_total),
+    .ad_carve_port_used(ad_carve_port_used),
     .bf_bank_awake(bf_bank_awake),
     .lk_bank_live(lk_bank_live),
     .qc_init_done(qc_init_done),
@@ -767,6 +774,7 @@ module kp_top (
     .cs_pause_quanta(cs_pause_quanta),
     .cs_refresh(cs_refresh),
     .cs_headroom(cs_headroom),
+    .cs_carve(cs_carve),
     .cs_floor(cs_floor),
     .cs_floor_next(cs_floor_next),
     .cs_alpha(cs_alpha),

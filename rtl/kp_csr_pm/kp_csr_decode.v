@@ -26,8 +26,7 @@ module kp_csr_decode (
 
   localparam NQ = NUM_PORTS * KP_PRIOS;
   localparam [3:0] GLOBAL_UNUSED = KP_REG_QP_ECN_SLOPE[5:2] + 4'd1;
-  localparam [4:0] GLOBAL_LAST = KP_REG_CHARGED[6:2];
-  localparam [4:0] PORT_LAST = KP_REG_P_TELEM[6:2];
+  localparam [4:0] PORT_LAST = KP_REG_P_CARVE_USED[6:2];
   localparam [2:0] QUEUE_UNUSED = 3'd7;
   localparam [3:0] GSTAT_USED = KP_GS_DROP_OVERRUN + 1;
   localparam [2:0] PORT_COUNT = NUM_PORTS[2:0];
@@ -63,7 +62,8 @@ module kp_csr_decode (
   wire in_drop = (addr[15:10] == KP_REG_DSTAT_BASE[15:10]) && ({1'b0, addr[9:5]} < QUEUE_COUNT);
 
   // holes inside the regions
-  wire global_hit = in_global && (addr[6:2] != {1'b0, GLOBAL_UNUSED}) && (addr[6:2] <= GLOBAL_LAST);
+  // SHARED_USED fills the last global word, so the gap below the DRR quanta is the only hole
+  wire global_hit = in_global && (addr[6:2] != {1'b0, GLOBAL_UNUSED});
   wire queue_hit = in_queue_regs && (addr[4:2] != QUEUE_UNUSED);
   wire gstat_hit = in_gstat && (addr[6:3] < GSTAT_USED);
 

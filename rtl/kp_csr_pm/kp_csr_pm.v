@@ -31,6 +31,7 @@ module kp_csr_pm (
     ig_ev,
     ic_ev,
     ad_ev,
+    ad_carve_ev,
     ad_gev,
     ad_overrun_ev,
     ad_drop_valid,
@@ -60,6 +61,8 @@ module kp_csr_pm (
     pr_busy,
     lk_used_cells,
     ad_charged,
+    ad_shared_total,
+    ad_carve_port_used,
     bf_bank_awake,
     lk_bank_live,
     qc_init_done,
@@ -82,6 +85,7 @@ module kp_csr_pm (
     cs_pause_quanta,
     cs_refresh,
     cs_headroom,
+    cs_carve,
     cs_floor,
     cs_floor_next,
     cs_alpha,
@@ -163,6 +167,7 @@ module kp_csr_pm (
   input wire [NUM_PORTS*KP_IG_EV_W-1:0] ig_ev;
   input wire [NUM_PORTS*KP_IC_EV_W-1:0] ic_ev;
   input wire [NUM_PORTS*KP_AD_EV_W-1:0] ad_ev;
+  input wire [NUM_PORTS*KP_AD_CARVE_EV_W-1:0] ad_carve_ev;
   input wire [KP_AD_GEV_W-1:0] ad_gev;
   input wire [NUM_PORTS-1:0] ad_overrun_ev;
   input wire ad_drop_valid;
@@ -192,6 +197,8 @@ module kp_csr_pm (
   input wire [NUM_PORTS-1:0] pr_busy;
   input wire [KP_CNT_W-1:0] lk_used_cells;
   input wire [KP_CNT_W-1:0] ad_charged;
+  input wire [KP_CNT_W-1:0] ad_shared_total;
+  input wire [NUM_PORTS*KP_CNT_W-1:0] ad_carve_port_used;
   input wire [KP_BANKS-1:0] bf_bank_awake;
   input wire [KP_BANKS-1:0] lk_bank_live;
   input wire qc_init_done;
@@ -214,6 +221,7 @@ module kp_csr_pm (
   output wire [NUM_PORTS*16-1:0] cs_pause_quanta;
   output wire [NUM_PORTS*REFRESH_W-1:0] cs_refresh;
   output wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
+  output wire [NUM_PORTS*KP_CNT_W-1:0] cs_carve;
   output wire [NQ*KP_CNT_W-1:0] cs_floor;
   output wire [NQ*KP_CNT_W-1:0] cs_floor_next;
   output wire [NQ*KP_ALPHA_W-1:0] cs_alpha;
@@ -406,6 +414,8 @@ module kp_csr_pm (
       .now_us(cs_now_us),
       .used_cells(lk_used_cells),
       .charged_cells(ad_charged),
+      .shared_total(ad_shared_total),
+      .carve_port_used(ad_carve_port_used),
       .qc_reg_ready(qc_reg_ready),
       .qc_reg_rsp_valid(qc_reg_rsp_valid),
       .qc_reg_rsp_data(qc_reg_rsp_data),
@@ -426,6 +436,7 @@ module kp_csr_pm (
       .cs_pause_quanta(cs_pause_quanta),
       .cs_refresh(cs_refresh),
       .cs_headroom(cs_headroom),
+      .cs_carve(cs_carve),
       .cs_floor(cs_floor),
       .cs_floor_next(cs_floor_next),
       .cs_alpha(cs_alpha),
@@ -464,6 +475,7 @@ module kp_csr_pm (
       .ig_ev(ig_ev),
       .ic_ev(ic_ev),
       .ad_ev(ad_ev),
+      .ad_carve_ev(ad_carve_ev),
       .pf_ev(pf_ev),
       .ad_gev(ad_gev),
       .ad_overrun_ev(ad_overrun_ev),

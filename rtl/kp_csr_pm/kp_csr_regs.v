@@ -29,6 +29,8 @@ module kp_csr_regs (
     now_us,
     used_cells,
     charged_cells,
+    shared_total,
+    carve_port_used,
     qc_reg_ready,
     qc_reg_rsp_valid,
     qc_reg_rsp_data,
@@ -49,6 +51,7 @@ module kp_csr_regs (
     cs_pause_quanta,
     cs_refresh,
     cs_headroom,
+    cs_carve,
     cs_floor,
     cs_floor_next,
     cs_alpha,
@@ -90,6 +93,7 @@ module kp_csr_regs (
   localparam TICK_W = 16;
   localparam PCP_MAP_W = KP_PRIOS * KP_PRIO_W;
   localparam DSCP_REGS = 8;
+  localparam CARVE_W = 14;
   localparam [KP_PFC_RX_RATE_W-1:0] PFC_RX_RATE_RST = (NUM_PORTS == 1) ?
       KP_RST_PFC_RX_RATE_KP1[KP_PFC_RX_RATE_W-1:0] : KP_RST_PFC_RX_RATE_KP4[KP_PFC_RX_RATE_W-1:0];
   localparam [DATA_W-1:0] ID_VALUE = 32'h4B50_0000 | NUM_PORTS;
@@ -120,6 +124,7 @@ module kp_csr_regs (
   localparam [4:0] W_TIME_US = KP_REG_TIME_US[6:2];
   localparam [4:0] W_BUF_USED = KP_REG_BUF_USED[6:2];
   localparam [4:0] W_CHARGED = KP_REG_CHARGED[6:2];
+  localparam [4:0] W_SHARED_USED = KP_REG_SHARED_USED[6:2];
 
   // port and queue word indices
   localparam [4:0] P_CFG = KP_REG_P_CFG[6:2];
@@ -139,6 +144,8 @@ module kp_csr_regs (
   localparam [4:0] P_PFC_RX_PAUSE = KP_REG_P_PFC_RX_PAUSE[6:2];
   localparam [4:0] P_PFC_RX_STUCK = KP_REG_P_PFC_RX_STUCK[6:2];
   localparam [4:0] P_TELEM = KP_REG_P_TELEM[6:2];
+  localparam [4:0] P_CARVE = KP_REG_P_CARVE[6:2];
+  localparam [4:0] P_CARVE_USED = KP_REG_P_CARVE_USED[6:2];
   localparam [2:0] Q_FLOOR = KP_REG_PP_FLOOR[4:2];
   localparam [2:0] Q_ALPHA = KP_REG_PP_ALPHA[4:2];
   localparam [2:0] Q_XOFF = KP_REG_PP_XOFF[4:2];
@@ -177,6 +184,11 @@ module kp_csr_regs (
   input wire [KP_TIME_W-1:0] now_us;
   input wire [KP_CNT_W-1:0] used_cells;
   input wire [KP_CNT_W-1:0] charged_cells;
+  input wire [KP_CNT_W-1:0] shared_total;
+  // a port's carve usage never exceeds the largest CARVE, so its top bit is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NUM_PORTS*KP_CNT_W-1:0] carve_port_used;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire qc_reg_ready;
   input wire qc_reg_rsp_valid;
   input wire [KP_QP_ENTRY_W-1:0] qc_reg_rsp_data;
@@ -197,6 +209,7 @@ module kp_csr_regs (
   output wire [NUM_PORTS*16-1:0] cs_pause_quanta;
   output wire [NUM_PORTS*REFRESH_W-1:0] cs_refresh;
   output wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
+  output wire [NUM_PORTS*KP_CNT_W-1:0] cs_carve;
   output wire [NQ*KP_CNT_W-1:0] cs_floor;
   output wire [NQ*KP_CNT_W-1:0] cs_floor_next;
   output wire [NQ*KP_ALPHA_W-1:0] cs_alpha;
@@ -437,6 +450,7 @@ module kp_csr_regs (
   wire [NUM_PORTS*DATA_W-1:0] port_rdata;
   wire [NQ-1:0] stuck_status;
   wire [NQ*DATA_W-1:0] queue_rdata;
+  wire [NUM_PORTS*CARVE_W-1:0] carve_shadow;
 
   genvar p;
   generate
@@ -468,6 +482,8 @@ module kp_csr_regs (
       reg [REFRESH_W-1:0] refresh_q;
       reg [KP_CNT_W-1:0] headroom_sh_q;
       reg [KP_CNT_W-1:0] headroom_q;
+      reg [CARVE_W-1:0] carve_sh_q;
+      reg [CARVE_W-1:0] carve_q;
       reg [DSCP_REGS*PCP_MAP_W-1:0] dscp_map_q;
       reg [KP_PRIOS-1:0] pfc_rx_en_q;
       reg [KP_PFC_RX_RATE_W-1:0] pfc_rx_rate_q;
@@ -500,6 +516,7 @@ module kp_csr_regs (
           pause_quanta_q <= KP_RST_PAUSE_QUANTA[15:0];
           refresh_q <= KP_RST_REFRESH[REFRESH_W-1:0];
           headroom_sh_q <= {KP_CNT_W{1'b0}};
+          carve_sh_q <= {CARVE_W{1'b0}};
           pfc_rx_en_q <= {KP_PRIOS{1'b0}};
           pfc_rx_rate_q <= PFC_RX_RATE_RST;
           pfc_rx_limit_q <= {KP_PFC_RX_LIMIT_W{1'b0}};
@@ -537,6 +554,7 @@ module kp_csr_regs (
             pfc_rx_limit_q <= (pfc_rx_limit_q & wr_keep[KP_PFC_RX_LIMIT_W-1:0]) |
                 wr_set[KP_PFC_RX_LIMIT_W-1:0];
             P_TELEM: telem_en_q <= (telem_en_q & wr_keep[0]) | wr_set[0];
+            P_CARVE: carve_sh_q <= (carve_sh_q & wr_keep[CARVE_W-1:0]) | wr_set[CARVE_W-1:0];
             default: begin
               for (d = 0; d < DSCP_REGS; d = d + 1) begin
                 if (wr_word == P_DSCP_MAP + d[4:0]) begin
@@ -551,8 +569,10 @@ module kp_csr_regs (
       always @(posedge active_clk or negedge rst_n) begin
         if (!rst_n) begin
           headroom_q <= {KP_CNT_W{1'b0}};
+          carve_q <= {CARVE_W{1'b0}};
         end else begin
           headroom_q <= headroom_sh_q;
+          carve_q <= carve_sh_q;
         end
       end
 
@@ -600,6 +620,8 @@ module kp_csr_regs (
           P_PFC_RX_PAUSE: rdata[KP_PRIOS-1:0] = pr_pause[p*KP_PRIOS+:KP_PRIOS];
           P_PFC_RX_STUCK: rdata[KP_PRIOS-1:0] = stuck_status[p*KP_PRIOS+:KP_PRIOS];
           P_TELEM: rdata[0] = telem_en_q;
+          P_CARVE: rdata[CARVE_W-1:0] = carve_shadow[p*CARVE_W+:CARVE_W];
+          P_CARVE_USED: rdata[CARVE_W-1:0] = carve_port_used[p*KP_CNT_W+:CARVE_W];
           default: rdata[PCP_MAP_W-1:0] = dscp_map_q[rd_word[2:0]*PCP_MAP_W+:PCP_MAP_W];
         endcase
       end
@@ -619,6 +641,8 @@ module kp_csr_regs (
       assign cs_pause_quanta[p*16+:16] = pause_quanta_q;
       assign cs_refresh[p*REFRESH_W+:REFRESH_W] = refresh_q;
       assign cs_headroom[p*KP_CNT_W+:KP_CNT_W] = headroom_q;
+      assign cs_carve[p*KP_CNT_W+:KP_CNT_W] = {{(KP_CNT_W - CARVE_W) {1'b0}}, carve_q};
+      assign carve_shadow[p*CARVE_W+:CARVE_W] = carve_sh_q;
       assign cs_pfc_rx_en[p*KP_PRIOS+:KP_PRIOS] = pfc_rx_en_q;
       assign cs_pfc_rx_rate[p*KP_PFC_RX_RATE_W+:KP_PFC_RX_RATE_W] = pfc_rx_rate_q;
       assign cs_pfc_rx_limit[p*KP_PFC_RX_LIMIT_W+:KP_PFC_RX_LIMIT_W] = pfc_rx_limit_q;
@@ -768,6 +792,7 @@ module kp_csr_regs (
       W_TIME_US: global_rdata[KP_TIME_W-1:0] = now_us;
       W_BUF_USED: global_rdata[KP_CNT_W-1:0] = used_cells;
       W_CHARGED: global_rdata[KP_CNT_W-1:0] = charged_cells;
+      W_SHARED_USED: global_rdata[KP_CNT_W-1:0] = shared_total;
       default: begin
         for (n = 0; n < KP_PRIOS; n = n + 1) begin
           if (rd_word == W_DRR_QUANTUM + n[4:0]) begin

@@ -5,6 +5,7 @@ module kp_csr_stats (
     ig_ev,
     ic_ev,
     ad_ev,
+    ad_carve_ev,
     pf_ev,
     ad_gev,
     ad_overrun_ev,
@@ -38,6 +39,7 @@ module kp_csr_stats (
   input wire [NUM_PORTS*KP_IG_EV_W-1:0] ig_ev;
   input wire [NUM_PORTS*KP_IC_EV_W-1:0] ic_ev;
   input wire [NUM_PORTS*KP_AD_EV_W-1:0] ad_ev;
+  input wire [NUM_PORTS*KP_AD_CARVE_EV_W-1:0] ad_carve_ev;
   input wire [NUM_PORTS*KP_PF_EV_W-1:0] pf_ev;
   input wire [KP_AD_GEV_W-1:0] ad_gev;
   input wire [NUM_PORTS-1:0] ad_overrun_ev;
@@ -62,6 +64,7 @@ module kp_csr_stats (
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port_events
       assign port_inc[p*KP_PS_COUNT+:KP_PS_COUNT] = {
+        ad_carve_ev[p*KP_AD_CARVE_EV_W+:KP_AD_CARVE_EV_W],
         pr_ev_xoff[p*KP_PRIOS+:KP_PRIOS],
         ig_ctrl_ev[p],
         ig_pause_valid[p],
