@@ -31,6 +31,7 @@ dv/checkers/kp_link_walk_chk.sv
 dv/checkers/kp_csr_axil_chk.sv
 dv/checkers/kp_csr_drop_chk.sv
 dv/checkers/kp_csr_regs_chk.sv
+dv/checkers/kp_csr_stats_chk.sv
 dv/checkers/kp_csr_power_chk.sv
 dv/checkers/kp_buf_fifo_chk.sv
 dv/checkers/kp_cg_gate_chk.sv

@@ -27,7 +27,9 @@ module kp_csr_regs_chk #(
     input logic [NUM_PORTS*16-1:0] cs_pfc_rx_limit,
     input logic [NUM_PORTS*48-1:0] cs_mac_addr,
     input logic [   NUM_PORTS-1:0] cs_mac_set,
-    input logic [   NUM_PORTS-1:0] cs_telem_en
+    input logic [   NUM_PORTS-1:0] cs_telem_en,
+    input logic [NUM_PORTS*14-1:0] carve_shadow,
+    input logic [NUM_PORTS*15-1:0] cs_carve
 );
 
   // the qp request is a valid held until ready, with its fields stable
@@ -77,6 +79,8 @@ module kp_csr_regs_chk #(
       cs_qp_ecn_min
   ) && $stable(
       cs_floor
+  ) && $stable(
+      cs_carve
   ));
 
   // the floor kept with a stage 2 operation is the floor of the next cycle,
@@ -109,6 +113,12 @@ module kp_csr_regs_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) cs_pfc_rx_rate[port*17+:17] != 17'd0);
 
     // the own-address flag moves with the address it describes
+    // the active carve is the shadow of the commit, zero-extended to a cell count
+    a_carve_copies :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) commit_q |=> cs_carve[port*15+:15] == {
+      1'b0, $past(carve_shadow[port*14+:14])
+    });
+
     a_mac_set :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
         cs_mac_set[port] == (cs_mac_addr[port*48+:48] != 48'd0));
@@ -167,5 +177,7 @@ bind kp_csr_regs kp_csr_regs_chk #(
     .cs_pfc_rx_limit(cs_pfc_rx_limit),
     .cs_mac_addr(cs_mac_addr),
     .cs_mac_set(cs_mac_set),
-    .cs_telem_en(cs_telem_en)
+    .cs_telem_en(cs_telem_en),
+    .carve_shadow(carve_shadow),
+    .cs_carve(cs_carve)
 );

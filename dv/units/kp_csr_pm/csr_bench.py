@@ -14,9 +14,10 @@ from units.bench_reset import fall_reset
 CLOCK_PERIOD_PS = 3000
 RESP_OKAY = 0
 RESP_SLVERR = 2
-EVENT_INPUTS = ("ig_ev", "ic_ev", "ad_ev", "pf_ev", "ad_overrun_ev", "ig_pause_valid", "ig_ctrl_ev", "pr_ev_xoff")
+EVENT_INPUTS = ("ig_ev", "ic_ev", "ad_ev", "pf_ev", "ad_overrun_ev", "ig_pause_valid", "ig_ctrl_ev", "pr_ev_xoff",
+                "ad_carve_ev")
 PORT_EVENT_WIDTHS = {"ig_ev": 6, "ic_ev": 3, "ad_ev": 6, "pf_ev": 2, "ad_overrun_ev": 1, "ig_pause_valid": 1,
-                     "ig_ctrl_ev": 1, "pr_ev_xoff": 8}
+                     "ig_ctrl_ev": 1, "pr_ev_xoff": 8, "ad_carve_ev": 2}
 
 
 class QpModel:
@@ -79,6 +80,8 @@ class CsrBench:
             getattr(dut, name).value = 0
         dut.lk_used_cells.value = 0
         dut.ad_charged.value = 0x1234
+        dut.ad_shared_total.value = 0
+        dut.ad_carve_port_used.value = 0
         dut.bf_bank_awake.value = 0x0F
         dut.lk_bank_live.value = 0x05
         dut.qc_init_done.value = 1

@@ -25,12 +25,13 @@ QP_DATA_HI = 0x068
 QP_CMD = 0x06C
 TIME_US = 0x070
 GLOBAL_COUNTERS = 10
-PORT_COUNTERS = 28
+PORT_COUNTERS = 30
 # counter index of each event bit; the ingress overflow event, last in its group, is counter 16, the
-# admission overrun event counter 17, and the pause reception events follow from 18
+# admission overrun event counter 17, the pause reception events follow from 18, and the carve admission and miss
+# events are counters 28 and 29
 EVENT_INDEX = {"ig_ev": (0, 1, 2, 3, 4, 16), "ic_ev": (5, 6, 7), "ad_ev": tuple(range(8, 14)), "pf_ev": (14, 15),
                "ad_overrun_ev": (17,), "ig_pause_valid": (18,), "ig_ctrl_ev": (19,),
-               "pr_ev_xoff": tuple(range(20, 28))}
+               "pr_ev_xoff": tuple(range(20, 28)), "ad_carve_ev": (28, 29)}
 REASONS = 4
 
 

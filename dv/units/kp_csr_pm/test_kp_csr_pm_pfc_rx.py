@@ -104,10 +104,10 @@ async def pfc_rx_pause_readback(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def port_block_holes(dut):
-    """Every word of a port block from 0x058 to 0x0FC answers SLVERR with zero data."""
+    """Every word of a port block from 0x060 to 0x0FC answers SLVERR with zero data."""
     bench = await start(dut)
     for port in range(bench.num_ports):
-        for offset in range(0x058, 0x100, 4):
+        for offset in range(0x060, 0x100, 4):
             addr = port_base(port) + offset
             value, resp = await bench.read(addr)
             assert resp == RESP_SLVERR and value == 0, f"read {addr:#06x}: response {resp}, data {value:#x}"
