@@ -180,7 +180,8 @@ async def carve_counters_every_cycle(dut):
     for port in range(ports):
         admit = await bench.read64(port_counter_addr(port, CARVE_ADMIT))
         miss = await bench.read64(port_counter_addr(port, CARVE_MISS))
-        assert (admit, miss) == tuple(expected[port]), f"port {port}: admit {admit}, miss {miss}, expected {expected[port]}"
+        assert (admit, miss) == tuple(expected[port]), \
+            f"port {port}: admit {admit}, miss {miss}, expected {expected[port]}"
         for neighbour in (9, 27):
             assert await bench.read64(port_counter_addr(port, neighbour)) == 0, f"port {port} counter {neighbour}"
 
