@@ -32,6 +32,25 @@ RUNT_BYTES = 60
 # data frames of the port ahead of each control frame
 CONTROL_AFTER = (1, 2, 3, 4, 5, 7, 9, 13)
 
+# READ response carve
+CARVE = 0x058
+CARVE_USED = 0x05C
+SHARED_USED = 0x07C
+CARVE_ADMIT = 28
+CARVE_MISS = 29
+CARVE_CELLS = {1: {0: 30}, 4: {1: 30, 3: 20}}
+LOSSY_PRIO = 2
+READ_FIRST = 0x0D
+READ_MIDDLE = 0x0E
+READ_LAST = 0x0F
+READ_ONLY = 0x10
+READ_OPCODES = (READ_FIRST, READ_MIDDLE, READ_LAST, READ_ONLY)
+# opcode, priority and frame length of each response, in the order sent; with the carve of 30 cells the fourth
+# fits exactly after the third misses, with 20 cells the second and fourth miss
+READ_RESPONSES = ((READ_ONLY, LOSSY_PRIO, 700), (READ_FIRST, LOSSLESS_PRIO, 1000), (READ_MIDDLE, LOSSY_PRIO, 500),
+                  (READ_LAST, LOSSLESS_PRIO, 150))
+AETH = b"\x00\x00\x00\x01"
+
 
 def tagged(prio):
     return ((packets.TPID_CTAG, prio, 10),)
@@ -56,6 +75,40 @@ def port_frames(rng, port, qpn):
         frames.append(("lossless", packets.roce_sized(qpn, 700, psn=psn, tags=tagged(LOSSLESS_PRIO))))
     rng.shuffle(frames)
     return frames
+
+
+def read_response(qpn, opcode, prio, length, psn):
+    """A READ response of exactly length bytes without FCS, with an AETH where the opcode carries one."""
+    head = AETH if opcode != READ_MIDDLE else b""
+    header = packets.roce(qpn, psn=psn, opcode=opcode, payload=head, tags=tagged(prio))
+    payload = head + bytes((psn + i) & 0xFF for i in range(max(length - len(header), 0)))
+    return packets.roce(qpn, psn=psn, opcode=opcode, payload=payload, tags=tagged(prio))
+
+
+def read_frames(port, qpn):
+    """PSN and frame of each READ response of a port."""
+    psns = [5000 + 100 * port + index for index in range(len(READ_RESPONSES))]
+    return [(psn, read_response(qpn, opcode, prio, length, psn))
+            for psn, (opcode, prio, length) in zip(psns, READ_RESPONSES)]
+
+
+def charge(frame):
+    """Cells charged to a single-tagged IP frame without FCS."""
+    return -(-(max(len(frame), 64) + 4) // 64)
+
+
+def expected_carve(carve, reads):
+    """Charge, carved flag and miss flag of each READ response of a port by PSN, with the host stalled so that no
+    carved cell leaves the carve before the last response is decided."""
+    used = 0
+    verdicts = {}
+    for psn, frame in reads:
+        cells = charge(frame)
+        carved = used + cells <= carve
+        if carved:
+            used += cells
+        verdicts[psn] = (cells, carved, not carved and carve != 0)
+    return verdicts, used
 
 
 def port_address(port):
@@ -151,6 +204,49 @@ def check_pause_cases(env, port, roles, accepts):
                   f"expected")
 
 
+async def check_carve(env, verdicts):
+    """Charged cells of the delivered READ responses, the carve counters and the carve's usage after the drain."""
+    ports = env.num_ports
+    seen = set()
+    for meta, _ in env.delivered:
+        if not meta.roce or meta.opcode not in READ_OPCODES:
+            continue
+        key = (meta.port, meta.psn)
+        if key not in verdicts:
+            env.error(f"READ response port {meta.port} PSN {meta.psn} was not sent")
+            continue
+        seen.add(key)
+        cells, carved, _ = verdicts[key]
+        want = 0 if carved else cells
+        if meta.cells != want:
+            env.error(f"READ response port {meta.port} PSN {meta.psn}: charged cells {meta.cells}, {want} expected "
+                      f"({'carved' if carved else 'not carved'})")
+    for key in sorted(set(verdicts) - seen):
+        env.error(f"READ response port {key[0]} PSN {key[1]} never reached the host")
+    if "CARVE_ADMIT" not in env.model.port_stats[0]:
+        env.error("the model has no carve counters, so the carve is checked against the test's own count only")
+    for port in range(ports):
+        admits = sum(1 for (owner, _), verdict in verdicts.items() if owner == port and verdict[1])
+        misses = sum(1 for (owner, _), verdict in verdicts.items() if owner == port and verdict[2])
+        read_admits = await env.read64(regs.PSTAT_BASE + regs.PSTAT_STRIDE * port + 8 * CARVE_ADMIT)
+        read_misses = await env.read64(regs.PSTAT_BASE + regs.PSTAT_STRIDE * port + 8 * CARVE_MISS)
+        env.log.info("port %d: CARVE_ADMIT %d, CARVE_MISS %d, %d and %d expected", port, read_admits, read_misses,
+                     admits, misses)
+        if (read_admits, read_misses) != (admits, misses):
+            env.error(f"port {port}: CARVE_ADMIT {read_admits} and CARVE_MISS {read_misses}, {admits} and {misses} "
+                      f"expected")
+        stats = env.model.port_stats[port]
+        if "CARVE_ADMIT" in stats and (stats["CARVE_ADMIT"], stats["CARVE_MISS"]) != (admits, misses):
+            env.error(f"port {port}: the model counts {stats['CARVE_ADMIT']} carve admissions and "
+                      f"{stats['CARVE_MISS']} misses, {admits} and {misses} expected")
+        used = await env.read(regs.port_reg(port, CARVE_USED))
+        if used:
+            env.error(f"port {port}: CARVE_USED reads {used} after the drain")
+    shared = await env.read(SHARED_USED)
+    if shared:
+        env.error(f"SHARED_USED reads {shared} after the drain")
+
+
 @cocotb.test()
 async def x_start_idle(dut):
     """From an unknown start, every control output is known in each cycle after reset, through QP init and idle."""
@@ -172,7 +268,7 @@ async def x_start_idle(dut):
 async def mixed_traffic(dut):
     """RoCEv2 and non-IP frames of mixed lengths on every port, an ICRC failure, XOFF of a lossless priority, CE
     marks and the partner's control frames, a runt and one with an FCS error among them, with tx_pause checked in
-    every cycle."""
+    every cycle, and READ responses carved or missing the carve on the ports with CARVE set."""
     env = PortsEnv(dut, seed=612)
     env.rx = PfcRx(env)
     env.nic = env.rx.nic
@@ -181,7 +277,9 @@ async def mixed_traffic(dut):
     ports = env.num_ports
 
     async def body():
+        carves = CARVE_CELLS[ports]
         port_regs = {regs.P_CFG: (1 << (8 + LOSSLESS_PRIO)) | (FILLER_PRIO << 1), regs.P_HEADROOM: 200,
+                     CARVE: lambda port: carves.get(port, 0),
                      regs.P_MAC_LO: lambda port: port_address(port) & 0xFFFFFFFF,
                      regs.P_MAC_HI: lambda port: port_address(port) >> 32}
         global_regs = {regs.STRICT_MASK: 1 << FILLER_PRIO}
@@ -213,9 +311,19 @@ async def mixed_traffic(dut):
         await ClockCycles(dut.clk, 100)
         records = []
         controls = []
+        carve_verdicts = {}
+        carved_cells = []
         for port in range(ports):
             controls.append(control_frames(port, roles[port]))
-            for item in with_controls(port_frames(rng, port, QPNS[port]), controls[port]):
+            data_frames = port_frames(rng, port, QPNS[port])
+            reads = read_frames(port, QPNS[port])
+            # after the last control frame, so the pause timing cases keep their spacing
+            for offset, (_, frame) in enumerate(reads):
+                data_frames.insert(CONTROL_AFTER[-1] + 2 * offset, ("read", frame))
+            verdicts, used = expected_carve(carves.get(port, 0), reads)
+            carve_verdicts.update({(port, psn): verdict for psn, verdict in verdicts.items()})
+            carved_cells.append(used)
+            for item in with_controls(data_frames, controls[port]):
                 if len(item) == 4:
                     name, control, wire, fcs_error = item
                     record = env.queue_wire(wire, port, fcs_error=fcs_error, label=f"{name} port {port}")
@@ -227,6 +335,9 @@ async def mixed_traffic(dut):
         await ClockCycles(dut.clk, 200)
         for port in range(ports):
             await env.rx.check_pause_register(port)
+            held = await env.read(regs.port_reg(port, CARVE_USED))
+            if held != carved_cells[port]:
+                env.error(f"port {port}: CARVE_USED reads {held} with the host stalled, {carved_cells[port]} carved")
 
         for port in range(ports):
             if not env.model.queues[8 * port + LOSSLESS_PRIO].xoff:
@@ -245,6 +356,17 @@ async def mixed_traffic(dut):
                     env.error(f"{kind} frame of port {port} takes class {seen} in the model, {control} expected")
             elif kind != "bad_icrc" and not record.outcome.forwarded:
                 env.error(f"{kind} frame of port {port} is dropped by the model ({record.outcome})")
+
+        # a carved packet is charged no QP credit, so the host returns none for it
+        host_packet = env._host_packet
+
+        def without_carved_credit(frame):
+            before = len(env.credit_queue)
+            host_packet(frame)
+            if len(env.credit_queue) > before and env.credit_queue[-1][2] == 0:
+                env.credit_queue.pop()
+
+        env._host_packet = without_carved_credit
 
         # release the host; XON follows the drain
         env.host.pause = False
@@ -285,6 +407,7 @@ async def mixed_traffic(dut):
             if (port in stamped_ports) != (stamps[port] > 0):
                 env.error(f"port {port}: {stamps[port]} stamped packets with TELEM.EN "
                           f"{int(port in stamped_ports)}")
+        await check_carve(env, carve_verdicts)
         control_packets = [data for _, data in env.delivered if data[12:14] == b"\x88\x08"]
         if control_packets:
             env.error(f"{len(control_packets)} host packets carry EtherType 0x8808")
