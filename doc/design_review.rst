@@ -760,5 +760,111 @@ design.
      - The resource table counts them, and every new flop is behind its
        stage's gate.
      - ``top_power_load_telem`` and ``top_kp4_power_load_telem`` (the power
-       tests with the trailer on). Nine bits of the dequeue entry queue's
-       pointers, count and flags run on the free clock.
+       tests with the trailer on). The pointers, count and flags of every
+       FIFO, the dequeue entry queue's among them, are clocked by a gate
+       enabled by a push or a pop (unit test ``lib_fifo_d4``,
+       ``idle_holds_state``).
+
+READ response carving
+=====================
+
+The plan of READ response carving was reviewed before its RTL by three
+reviewers working alone. Two had the requirements, the whole plan and the
+interface of the block as built. The third had the plan's admission, PFC,
+telemetry and carving sections and the interface's pool, check and release
+rules. They covered ordinary traffic, limits, errors and mode changes, and the
+budgets, and found no fault in the XOFF and XON rule or in the timing of the
+carve check. Each fault was fixed in the plan before design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Pools sized to exactly 16,128 cells with the host stalled. The shared
+       pool is full and port 0's carve holds 1,980 of 2,046 cells (16,061
+       charged). The requester's last 66-cell response fits its carve, but
+       its own two cells written before its decision are held, so the cap sees
+       16,061 + 2 + 66 > 16,128 and drops it. A failed 145-cell frame waiting
+       for rollback does the same. The headroom sizing rule of release 1.0
+       has the same hole.
+     - high
+     - The interface states the largest held count H and the promises of the
+       carve and of the headroom hold when the pools add up to at most
+       16,128 - H.
+     - ``top_carve`` and ``top_kp4_carve`` (``held_count_sizing``).
+   * - C2
+     - ``CARVE`` of 4,000 holds 3,900 cells during a host stall, and one
+       commit sets ``CARVE`` to 0 and raises ``SHARED_POOL`` by 4,000. The
+       carved cells drain slowly while frames fill the larger shared pool, so
+       the cap is reached near 12,200 shared cells and every lossless frame is
+       dropped for ``CAP`` before any headroom charge. The reverse move
+       overcommits the same way.
+     - medium
+     - The interface gives the order of a move between pools: shrink one,
+       wait until its usage register (``CARVE_USED`` or ``SHARED_USED``) is at
+       or below the new size, then grow the other.
+     - ``top_carve`` and ``top_kp4_carve`` (``pool_move``), both in that order
+       and in one commit that breaks it.
+   * - C3
+     - A QP with a ``LIMIT`` of 64 receives one READ of 16 carved responses
+       (1,042 cells). They raise its QP occupancy until their credits return,
+       so the initiator's next 2-cell command and the ACK of the target's own
+       WRITE on that QP are dropped for ``QPLIMIT``, or force-marked on a
+       lossless priority.
+     - medium
+     - A carved frame is not charged to the QP occupancy. Its host metadata
+       gives a charged cell count of 0, so the host returns no credit for it,
+       and a failed carved frame sends no QP uncharge.
+     - ``top_carve`` and ``top_kp4_carve`` (``qp_limit_with_carved_responses``),
+       unit tests ``admit_kp1`` and ``admit_kp4``, planted faults m59 and m62.
+   * - C4
+     - ``FLOOR`` 4, floor_used 0, the shared pool full. Carved response A (3
+       cells) is decided in cycle t and WRITE B (3 cells) of the same queue in
+       t + 1. B's forwarded candidate was built as if A had charged its floor,
+       so B sees one free floor cell and is dropped for ``POOL``. The early
+       copy of the shared total, the headroom candidate and the PFC enqueue
+       test take the same wrong forward, and the shared total leaks.
+     - medium
+     - Every existing forward and the early copy of the shared total are taken
+       only from a decision that was admitted and not carved. A carved
+       decision forwards the carve counters and the charged total only.
+     - ``top_carve`` and ``top_kp4_carve`` (``back_to_back``), unit tests
+       ``admit_kp1`` and ``admit_kp4`` with the counter assertions of the
+       admission checker in every cycle, planted faults m56 and m57.
+   * - C5
+     - A 66-cell carved response fails its ICRC. The block returns a failed
+       frame's whole charge as a counted release on the port that also
+       carries the surplus, so without the bit it is split headroom, shared,
+       floor. The carve keeps 66 cells for good, and when the queue's other
+       cells are read out the floor count wraps and the queue never reaches
+       XON.
+     - medium
+     - The carved bit goes on the cell release tag and on the counted release
+       that returns a surplus or a failed frame's charge.
+     - ``top_carve`` and ``top_kp4_carve`` (``carved_failures``,
+       ``icrc_failure_of_carved_jumbo``), unit tests ``link_kp1`` and
+       ``link_kp4``, planted faults m58, m60, m61 and m63.
+   * - C6
+     - PFC reads the same maintained occupancy as ECN and the trailer. Adding
+       the carve to it moves PFC onto the whole occupancy, and a four-term sum
+       or a subtraction ahead of the ECN multipliers would lengthen an
+       admission path that met timing.
+     - low
+     - The present maintained occupancy stays the PFC view, and a second
+       maintained counter per queue holds the whole occupancy for ECN and the
+       trailer.
+     - ``top_carve`` and ``top_kp4_carve`` (``pfc_view_carved_xoff_xon``),
+       unit tests ``admit_xoff_kp1`` and ``admit_xoff_kp4``, ``make synth-kp1``
+       and ``make synth-kp4`` with the worst admission path reported.
+
+Points taken into the plan without a row: the descriptor word with its parity
+grows to 125 bits and stays within its four 39-bit tiles, a carve miss is
+counted only while ``CARVE`` is not zero, only RC READ responses are carved,
+storm drop mode is an exception to the carve's promise, and the interface
+tells a requester how duplicate responses to a retried READ take carve space.
