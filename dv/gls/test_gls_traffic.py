@@ -357,17 +357,6 @@ async def mixed_traffic(dut):
             elif kind != "bad_icrc" and not record.outcome.forwarded:
                 env.error(f"{kind} frame of port {port} is dropped by the model ({record.outcome})")
 
-        # a carved packet is charged no QP credit, so the host returns none for it
-        host_packet = env._host_packet
-
-        def without_carved_credit(frame):
-            before = len(env.credit_queue)
-            host_packet(frame)
-            if len(env.credit_queue) > before and env.credit_queue[-1][2] == 0:
-                env.credit_queue.pop()
-
-        env._host_packet = without_carved_credit
-
         # release the host; XON follows the drain
         env.host.pause = False
         env.credit_hold = False
