@@ -181,7 +181,8 @@ class StagedModel(KpModel):
         floor_before = queue.floor_used
         outcome = super()._admit(port, hdr, aprio, cells, now_us, cycle)
         self.last_charge = None
-        if outcome.admitted:
+        # a carved charge stays out of the PFC view, which is all that the bounds follow
+        if outcome.admitted and not outcome.carved:
             self._charge_high(port, aprio, cells, queue.floor_used - floor_before)
             self.last_charge = PendingCharge(qid, cells)
             self.pending_charges.append(self.last_charge)
@@ -307,7 +308,7 @@ class StagedModel(KpModel):
 
     def _drop_mode_end(self, qid):
         queue = self.queues[qid]
-        if queue.drop_mode and queue.occupancy == 0 and self.high[qid].occupancy == 0:
+        if queue.drop_mode and queue.pfc_occupancy == 0 and self.high[qid].occupancy == 0:
             queue.drop_mode = False
 
     # release points, reported by the testbench

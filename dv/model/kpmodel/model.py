@@ -21,6 +21,8 @@ CNP_FIFO_DEPTH = 4
 
 TPIDS = (0x8100, 0x88A8)
 ECN_CE = 3
+# RC RDMA READ response First, Middle, Last and Only
+READ_RESPONSE_OPCODES = range(0x0D, 0x11)
 
 # verdict reasons
 OK = "ok"
@@ -91,6 +93,8 @@ class Meta:
     ecc: bool = False
     # whether a packet carries the trailer depends on when TELEM.EN is sampled, so it is checked on its own
     telem: bool = field(default=False, compare=False)
+    # not in the metadata, which shows a carved packet by its charged cells of 0
+    carved: bool = field(default=False, compare=False)
 
     def pack_first(self):
         return (self.port | (self.qprio << 2) | (self.length << 5) | (int(self.roce) << 19) |
@@ -119,6 +123,9 @@ class Outcome:
     control: pfcrx.ControlClass = None
     # occupancy of the accounting queue before the frame's charge, as the model has it at admission
     enq_depth: int = 0
+    carved: bool = False
+    # cells charged at admission, which the metadata of a carved packet does not show
+    charge: int = 0
 
     @property
     def forwarded(self):
@@ -266,19 +273,28 @@ def ce_rewrite(frame, hdr):
     return bytes(data)
 
 
+def read_response(hdr):
+    return hdr.roce and hdr.opcode in READ_RESPONSE_OPCODES
+
+
 @dataclass
 class Queue:
     floor_used: int = 0
     shared_used: int = 0
     hdrm_used: int = 0
+    carve_used: int = 0
     xoff: bool = False
     drop_mode: bool = False
     port: int = 0
     prio: int = 0
 
     @property
-    def occupancy(self):
+    def pfc_occupancy(self):
         return self.floor_used + self.shared_used + self.hdrm_used
+
+    @property
+    def occupancy(self):
+        return self.pfc_occupancy + self.carve_used
 
 
 @dataclass
@@ -303,6 +319,7 @@ class KpModel:
         self.queues = [Queue(port=qid // 8, prio=qid % 8) for qid in range(8 * self.num_ports)]
         self.pfc_listener = getattr(self, "pfc_listener", None)
         self.hdrm_port_used = [0] * self.num_ports
+        self.carve_port_used = [0] * self.num_ports
         self.ports = [PortState(lfsr=LFSR_SEED ^ p) for p in range(self.num_ports)]
         for index, port in enumerate(self.ports):
             port.lfsr = LFSR_SEED ^ index
@@ -321,6 +338,7 @@ class KpModel:
         addrs = [regs.SHARED_POOL, regs.QP_ECN_MIN, regs.QP_ECN_MAX, regs.QP_ECN_SLOPE]
         for port in range(self.num_ports):
             addrs.append(regs.port_reg(port, regs.P_HEADROOM))
+            addrs.append(regs.port_reg(port, regs.P_CARVE))
             for prio in range(8):
                 for offset in regs.QUEUE_WRITE_MASKS:
                     addrs.append(regs.queue_reg(port, prio, offset))
@@ -329,6 +347,21 @@ class KpModel:
     def cfg(self, addr):
         """Value in effect: the active copy of a shadowed register, else the register."""
         return self.active.get(addr, self.regs.get(addr, 0))
+
+    @property
+    def shared_total(self):
+        return sum(queue.shared_used for queue in self.queues)
+
+    def status_register(self, addr):
+        """Expected value of a register that reads a counter of the pools, or None."""
+        if addr == regs.CHARGED:
+            return self.charged_total
+        if addr == regs.SHARED_USED:
+            return self.shared_total
+        for port in range(self.num_ports):
+            if addr == regs.port_reg(port, regs.P_CARVE_USED):
+                return self.carve_port_used[port]
+        return None
 
     def port_cfg(self, port, offset):
         return self.cfg(regs.port_reg(port, offset))
@@ -512,7 +545,7 @@ class KpModel:
         if reason != OK:
             if reason in (LENGTH, IPCSUM, ICRC):
                 stats[VERDICT_COUNTERS[reason]] += 1
-            self._rollback(port, aprio, hdr, outcome.meta, cells)
+            self._rollback(port, aprio, hdr, outcome.meta, cells, outcome.carved)
             if cycle is not None and verdict_cycle is not None:
                 self.held_frames.append(HeldFrame(cycle, verdict_cycle, cells, cells_used))
             outcome.reason = reason
@@ -520,8 +553,7 @@ class KpModel:
 
         # surplus of the charge over the cells held
         queue = self.queues[8 * port + aprio]
-        for _ in range(max(cells - cells_used, 0)):
-            self._release_cell(port, queue)
+        self._release(port, queue, max(cells - cells_used, 0), outcome.carved)
         data_out = body
         if outcome.meta.mark and hdr.ecn != ECN_CE:
             data_out = ce_rewrite(body, hdr)
@@ -617,7 +649,8 @@ class KpModel:
             counts.shared_used += rest
         lossless = bool((self.port_cfg(port, regs.P_CFG) >> (8 + prio)) & 1)
         floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
-        return lossless and (counts.occupancy > floor + self.queue_cfg(port, prio, regs.Q_XOFF) or to_headroom)
+        pfc_occupancy = counts.floor_used + counts.shared_used + counts.hdrm_used
+        return lossless and (pfc_occupancy > floor + self.queue_cfg(port, prio, regs.Q_XOFF) or to_headroom)
 
     def _admit(self, port, hdr, aprio, cells, now_us, cycle=None):
         stats = self.port_stats[port]
@@ -636,6 +669,15 @@ class KpModel:
             if lossless:
                 self.int_status |= 1 << regs.INT_LOSSLESS_DROP
             return self._queue_drop(qid, "CAP")
+
+        # carve
+        carve = self.port_cfg(port, regs.P_CARVE)
+        if read_response(hdr):
+            if self.carve_port_used[port] + cells <= carve:
+                return self._charge(port, hdr, aprio, cells, now_us, entry, carved=True)
+            if carve:
+                stats["CARVE_MISS"] += 1
+
         forced = False
         if entry is not None and entry.limit and entry.occ + cells > entry.limit:
             if not lossless:
@@ -655,8 +697,12 @@ class KpModel:
         else:
             self.int_status |= 1 << regs.INT_LOSSLESS_DROP
             return self._queue_drop(qid, "POOL")
+        return self._charge(port, hdr, aprio, cells, now_us, entry, forced=forced, split=(to_floor, rest, to_headroom))
 
-        # ecn judgement on the occupancies before the charge
+    def _charge(self, port, hdr, aprio, cells, now_us, entry, carved=False, forced=False, split=None):
+        """ECN judgements on the occupancies before the charge, then the charge of an admitted frame."""
+        stats = self.port_stats[port]
+        queue = self.queues[8 * port + aprio]
         enq_depth = queue.occupancy
         mark = False
         if hdr.ecn in (1, 2):
@@ -674,17 +720,24 @@ class KpModel:
             stats["ECN_MARK"] += 1
 
         # charge
-        to_headroom = to_headroom and rest > 0
-        if to_headroom:
-            self.hdrm_port_used[port] += rest
         self.charged_total += cells
-        if self.apply_charge(queue, port, aprio, to_floor, rest, to_headroom):
-            self._set_xoff(queue, True)
+        if carved:
+            queue.carve_used += cells
+            self.carve_port_used[port] += cells
+            stats["CARVE_ADMIT"] += 1
+        else:
+            to_floor, rest, to_headroom = split
+            to_headroom = to_headroom and rest > 0
+            if to_headroom:
+                self.hdrm_port_used[port] += rest
+            if self.apply_charge(queue, port, aprio, to_floor, rest, to_headroom):
+                self._set_xoff(queue, True)
         stats["ADMIT"] += 1
         gen = 0
         cnp = False
         if entry is not None:
-            entry.occ = min(entry.occ + cells, OCC_MAX)
+            if not carved:
+                entry.occ = min(entry.occ + cells, OCC_MAX)
             gen = entry.gen
             if mark or hdr.ecn == ECN_CE:
                 interval = self.cfg(regs.CNP_INTERVAL)
@@ -697,8 +750,8 @@ class KpModel:
         qprio = entry.ovr_prio if entry is not None and entry.ovr_en else aprio
         meta = Meta(port=port, qprio=qprio, length=0, roce=hdr.roce, qpn=hdr.qpn if hdr.roce else 0, gen=gen,
                     opcode=hdr.opcode, psn=hdr.psn, cein=hdr.ecn == ECN_CE, mark=mark and hdr.ecn != ECN_CE,
-                    cells=cells, aprio=aprio)
-        return Outcome(True, OK, meta=meta, cnp=cnp, enq_depth=enq_depth)
+                    cells=0 if carved else cells, aprio=aprio, carved=carved)
+        return Outcome(True, OK, meta=meta, cnp=cnp, enq_depth=enq_depth, carved=carved, charge=cells)
 
     @staticmethod
     def _judge(depth, low, high, slope, draw):
@@ -712,11 +765,9 @@ class KpModel:
         self.drop_stats[qid][reason] += 1
         return Outcome(False, reason)
 
-    def _rollback(self, port, aprio, hdr, meta, cells):
-        queue = self.queues[8 * port + aprio]
-        for _ in range(cells):
-            self._release_cell(port, queue)
-        if hdr.roce:
+    def _rollback(self, port, aprio, hdr, meta, cells, carved=False):
+        self._release(port, self.queues[8 * port + aprio], cells, carved)
+        if hdr.roce and not carved:
             entry = self.qp(hdr.qpn)
             if entry is None or entry.gen != meta.gen:
                 self.global_stats["UNCH_GEN_MISMATCH"] += 1
@@ -732,12 +783,26 @@ class KpModel:
         elif queue.floor_used:
             queue.floor_used -= 1
         self.charged_total -= 1
-        if queue.drop_mode and not queue.occupancy:
+        if queue.drop_mode and not queue.pfc_occupancy:
             queue.drop_mode = False
         if queue.xoff and not queue.hdrm_used:
             floor = self.queue_cfg(queue.port, queue.prio, regs.Q_FLOOR)
-            if queue.occupancy < floor + self.queue_cfg(queue.port, queue.prio, regs.Q_XON):
+            if queue.pfc_occupancy < floor + self.queue_cfg(queue.port, queue.prio, regs.Q_XON):
                 self._set_xoff(queue, False)
+
+    def _release(self, port, queue, cells, carved):
+        """A release of cells of one packet, by its carved bit."""
+        if carved:
+            self._release_carved(port, queue, cells)
+            return
+        for _ in range(cells):
+            self._release_cell(port, queue)
+
+    def _release_carved(self, port, queue, cells):
+        """A release of a carved packet, which leaves the other pools and the XOFF state alone."""
+        queue.carve_used -= cells
+        self.carve_port_used[port] -= cells
+        self.charged_total -= cells
 
     def storm(self, port, prio):
         """The storm watchdog puts a queue in drop mode, which sends an XON."""
@@ -758,8 +823,7 @@ class KpModel:
     def delivered(self, meta, cells_used):
         """The host has read every cell of a packet."""
         queue = self.queues[8 * meta.port + meta.aprio]
-        for _ in range(cells_used):
-            self._release_cell(meta.port, queue)
+        self._release(meta.port, queue, cells_used, meta.carved)
         self.buffered -= 1
         self.global_stats["HOST_PKTS"] += 1
 
@@ -768,14 +832,15 @@ class KpModel:
         time, such as a full header queue. Its ECN draw and CNP request are not taken back."""
         meta = outcome.meta
         queue = self.queues[8 * meta.port + meta.aprio]
-        for _ in range(outcome.cells_used):
-            self._release_cell(meta.port, queue)
+        self._release(meta.port, queue, outcome.cells_used, meta.carved)
         self.buffered -= 1
         stats = self.port_stats[meta.port]
         stats["ADMIT"] -= 1
+        if meta.carved:
+            stats["CARVE_ADMIT"] -= 1
         if meta.mark:
             stats["ECN_MARK"] -= 1
-        if meta.roce:
+        if meta.roce and not meta.carved:
             entry = self.qp(meta.qpn)
             if entry is not None and entry.gen == meta.gen:
                 entry.occ = max(entry.occ - meta.cells, 0)

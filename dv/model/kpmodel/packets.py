@@ -12,6 +12,12 @@ TPID_STAG = 0x88A8
 
 OP_RC_SEND_ONLY = 0x04
 OP_RC_WRITE_ONLY = 0x0A
+OP_RC_READ_REQUEST = 0x0C
+OP_RC_READ_FIRST = 0x0D
+OP_RC_READ_MIDDLE = 0x0E
+OP_RC_READ_LAST = 0x0F
+OP_RC_READ_ONLY = 0x10
+OP_RC_ACK = 0x11
 OP_UD_SEND_ONLY = 0x64
 
 SRC_MAC = "02:00:00:00:00:01"
@@ -121,12 +127,13 @@ def pad(frame, pad_to):
     return frame
 
 
-def roce_sized(qpn, frame_len, psn=0, ipv=4, tags=(), ecn=0, dscp=0, options_words=0, bad_icrc=False):
+def roce_sized(qpn, frame_len, psn=0, ipv=4, tags=(), ecn=0, dscp=0, options_words=0, bad_icrc=False,
+               opcode=OP_RC_SEND_ONLY):
     """RoCEv2 frame of exactly frame_len bytes without FCS, padded when the minimum is larger."""
-    header = roce(qpn, psn=psn, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp, options_words=options_words)
+    header = roce(qpn, psn=psn, opcode=opcode, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp, options_words=options_words)
     extra = frame_len - len(header)
     payload = bytes((psn + i) & 0xFF for i in range(max(extra, 0)))
-    return roce(qpn, psn=psn, payload=payload, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp,
+    return roce(qpn, psn=psn, opcode=opcode, payload=payload, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp,
                 options_words=options_words, pad_to=frame_len, bad_icrc=bad_icrc)
 
 

@@ -22,6 +22,7 @@ QP_CMD = 0x06C
 TIME_US = 0x070
 BUF_USED = 0x074
 CHARGED = 0x078
+SHARED_USED = 0x07C
 
 # ctrl and status fields
 CTRL_PORT_EN_MASK = 0xF
@@ -53,6 +54,8 @@ P_PFC_RX_LIMIT = 0x048
 P_PFC_RX_PAUSE = 0x04C
 P_PFC_RX_STUCK = 0x050
 P_TELEM = 0x054
+P_CARVE = 0x058
+P_CARVE_USED = 0x05C
 
 # telemetry enable
 TELEM_EN = 1
@@ -98,7 +101,10 @@ PORT_STATS = (
     "DROP_OVERRUN",
     "PFC_RX_FRAMES",
     "CTRL_DISCARD",
-) + tuple(f"PFC_RX_XOFF{prio}" for prio in range(8))
+) + tuple(f"PFC_RX_XOFF{prio}" for prio in range(8)) + (
+    "CARVE_ADMIT",
+    "CARVE_MISS",
+)
 
 GLOBAL_STATS = (
     "HOST_PKTS",
@@ -189,6 +195,7 @@ def reset_values(num_ports):
         QP_CMD: 0,
         BUF_USED: 0,
         CHARGED: 0,
+        SHARED_USED: 0,
     }
     for prio in range(8):
         values[DRR_QUANTUM + 4 * prio] = 2048
@@ -209,6 +216,8 @@ def reset_values(num_ports):
         values[port_reg(port, P_PFC_RX_PAUSE)] = 0
         values[port_reg(port, P_PFC_RX_STUCK)] = 0
         values[port_reg(port, P_TELEM)] = 0
+        values[port_reg(port, P_CARVE)] = 0
+        values[port_reg(port, P_CARVE_USED)] = 0
         for prio in range(8):
             values[queue_reg(port, prio, Q_FLOOR)] = 0
             values[queue_reg(port, prio, Q_ALPHA)] = 0
@@ -261,6 +270,7 @@ PORT_WRITE_MASKS = {
     P_PFC_RX_RATE: 0x1FFFF,
     P_PFC_RX_LIMIT: 0xFFFF,
     P_TELEM: TELEM_EN,
+    P_CARVE: 0x3FFF,
 }
 QUEUE_WRITE_MASKS = {
     Q_FLOOR: 0x7FFF,

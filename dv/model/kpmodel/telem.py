@@ -235,7 +235,8 @@ class DepthWindow:
         if meta is None or not outcome.admitted:
             return None
         queue = 8 * meta.port + meta.aprio
-        frame = Charged(outcome, queue, meta.cells, outcome.cells_used, cycle, outcome.forwarded)
+        charge = getattr(outcome, "charge", 0) or meta.cells
+        frame = Charged(outcome, queue, charge, outcome.cells_used, cycle, outcome.forwarded)
         if outcome.forwarded:
             if frame.charge > frame.stored:
                 frame.surplus = Release(frame.charge - frame.stored)

@@ -156,7 +156,7 @@ def test_counter_addresses():
     assert regs.port_stat(0, "PFC_RX_FRAMES") == 0x2000 + 8 * 18
     assert regs.port_stat(1, "CTRL_DISCARD") == 0x2100 + 8 * 19
     assert regs.pfc_rx_xoff_stat(3, 7) == 0x2300 + 8 * 27
-    assert len(regs.PORT_STATS) == 28
+    assert len(regs.PORT_STATS) == 30
 
 
 def test_pause_bounds_defaults():
