@@ -298,7 +298,8 @@ class KpEnv:
         self.model.delivered(expected.meta, expected.cells_used)
         if self.keep_delivered:
             self.delivered.append((meta, data))
-        if meta.roce and self.credit_echo:
+        # a carved READ response is charged no QP cells, so it has no credit to return
+        if meta.roce and self.credit_echo and meta.cells:
             self.credit_queue.append((meta.qpn, meta.gen, meta.cells))
 
     def _telem_packet(self, offers, meta, data, expected, quiet=0):

@@ -12,7 +12,7 @@ GLOBAL_RW = (regs.CTRL, regs.INT_ENABLE, regs.TICK_DIV, regs.SHARED_POOL, regs.C
              regs.SLEEP_IDLE, regs.STRICT_MASK, regs.QP_ECN_MIN, regs.QP_ECN_MAX, regs.QP_ECN_SLOPE, regs.QP_INDEX,
              regs.QP_DATA_LO, regs.QP_DATA_HI)
 OVERRUN = regs.global_stat("DROP_OVERRUN")
-READ_ONLY = (regs.ID, regs.STATUS, regs.TIME_US, regs.BUF_USED, regs.CHARGED)
+READ_ONLY = (regs.ID, regs.STATUS, regs.TIME_US, regs.BUF_USED, regs.CHARGED, regs.SHARED_USED)
 # frames that may be dequeued ahead of the frame being read (Scheduling and host output)
 DEQUEUE_AHEAD = 2
 # STATUS holds QP_INIT_DONE, Q_STOPPED, BANK_AWAKE and BANK_LIVE
@@ -26,9 +26,10 @@ P_PFC_RX_PAUSE = 0x04C
 P_PFC_RX_STUCK = 0x050
 PFC_RX_RATE_RESET = {1: 76800, 4: 19200}
 PFC_RX_WRITE_MASKS = {P_PFC_RX_EN: 0xFF, P_PFC_RX_RATE: 0x1FFFF, P_PFC_RX_LIMIT: 0xFFFF}
-# port counters 18 to 27 (PFC_RX_FRAMES, CTRL_DISCARD and PFC_RX_XOFF of each priority)
+# port counters 18 to 27 (PFC_RX_FRAMES, CTRL_DISCARD and PFC_RX_XOFF of each priority), then CARVE_ADMIT and
+# CARVE_MISS
 PFC_RX_FIRST_STAT = 18
-PORT_STAT_SLOTS = 28
+PORT_STAT_SLOTS = 30
 INT_ENABLE_MASK = 0x7F
 INT_PFC_RX_STUCK = 6
 
@@ -78,7 +79,7 @@ def field_masks(num_ports):
 
 def unmapped(num_ports):
     """Addresses in every gap of the map, and the blocks of ports that the build does not have."""
-    addrs = [0x003C, 0x007C, 0x0080, 0x0400, 0x0FFC]
+    addrs = [0x003C, 0x0080, 0x0400, 0x0FFC]
     for port in range(4):
         base = regs.port_reg(port, 0)
         if port >= num_ports:
@@ -86,7 +87,7 @@ def unmapped(num_ports):
                       base + P_PFC_RX_EN, base + P_PFC_RX_STUCK,
                       regs.PSTAT_BASE + regs.PSTAT_STRIDE * port, pfc_rx_stat(port, PFC_RX_FIRST_STAT)]
             continue
-        addrs += [base + 0x058, base + 0x05C, base + 0x080, base + 0x0FC]
+        addrs += [base + 0x060, base + 0x080, base + 0x0FC]
         for prio in range(8):
             addrs.append(regs.queue_reg(port, prio, 0x1C))
         addrs += [base + 0x200, base + 0x3FC]
@@ -152,7 +153,7 @@ async def register_table(dut):
 
         # read-only registers and every counter word ignore writes with OKAY
         counters = [addr for addr in counter_addrs(ports) if addr not in overrun_addrs(ports)]
-        pause = [regs.port_reg(port, P_PFC_RX_PAUSE) for port in range(ports)]
+        pause = [regs.port_reg(port, offset) for port in range(ports) for offset in (P_PFC_RX_PAUSE, regs.P_CARVE_USED)]
         for addr in list(READ_ONLY) + pause + [word for addr in counters for word in (addr, addr + 4)]:
             before = await env.read(addr)
             resp = await env.write_resp(addr, 0x5A5A5A5A)
@@ -257,6 +258,7 @@ async def register_table(dut):
         shadowed = [regs.SHARED_POOL, regs.QP_ECN_MIN, regs.QP_ECN_MAX, regs.QP_ECN_SLOPE]
         for port in range(ports):
             shadowed.append(regs.port_reg(port, regs.P_HEADROOM))
+            shadowed.append(regs.port_reg(port, regs.P_CARVE))
             for prio in range(8):
                 shadowed += [regs.queue_reg(port, prio, offset) for offset in regs.QUEUE_WRITE_MASKS]
         for index, addr in enumerate(shadowed):

@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 from kpenv import RESP_OKAY, RESP_SLVERR, KpEnv, packets, regs, watchdog
 
 QPN = 0x000E01
-UNMAPPED = [0x003C, 0x007C, 0x0080, 0x0FFC, 0x1058, 0x10FC, 0x111C, 0x1200, 0x1400, 0x1440, 0x1800, 0x20E0, 0x20FC,
+UNMAPPED = [0x003C, 0x0080, 0x0FFC, 0x1060, 0x10FC, 0x111C, 0x1200, 0x1400, 0x1440, 0x1800, 0x20F0, 0x20FC,
             0x2100, 0x2190, 0x2450, 0x24FC, 0x3100, 0x4000, 0x8000, 0xFFFC]
 
 # pause reception registers of port 0, with their fields and reset values in KP1
@@ -15,9 +15,11 @@ PFC_RX_PAUSE = 0x104C
 PFC_RX_STUCK = 0x1050
 PFC_RX_MASKS = {PFC_RX_EN: 0xFF, PFC_RX_RATE: 0x1FFFF, PFC_RX_LIMIT: 0xFFFF}
 PFC_RX_RESET = {PFC_RX_EN: 0, PFC_RX_RATE: 76800, PFC_RX_LIMIT: 0, PFC_RX_PAUSE: 0, PFC_RX_STUCK: 0}
-# port 0 counters 18 to 27, PFC_RX_FRAMES first
-PFC_RX_COUNTERS = [0x2000 + 8 * index for index in range(18, 28)]
-READ_ONLY = [regs.ID, regs.STATUS, regs.TIME_US, regs.BUF_USED, regs.CHARGED, PFC_RX_PAUSE]
+# port 0 counters 18 to 29, PFC_RX_FRAMES first and CARVE_MISS last
+PFC_RX_COUNTERS = [0x2000 + 8 * index for index in range(18, 30)]
+CARVE_USED = regs.port_reg(0, regs.P_CARVE_USED)
+READ_ONLY = [regs.ID, regs.STATUS, regs.TIME_US, regs.BUF_USED, regs.CHARGED, regs.SHARED_USED, PFC_RX_PAUSE,
+             CARVE_USED]
 
 
 def reset_table():

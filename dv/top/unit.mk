@@ -340,3 +340,14 @@ top_kp4_telem_random.SOURCES := rtl/kp4.f
 top_kp4_telem_random.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_telem_random.MODULE := test_top_telem_random
 top_kp4_telem_random.SEED := 23
+
+# READ response carving against the model on both builds
+TESTS += top_carve top_kp4_carve
+top_carve.TOP := kp_top
+top_carve.SOURCES := rtl/kp1.f
+top_carve.PARAMS := NUM_PORTS=1 MAC_W=512
+top_carve.MODULE := test_top_carve
+top_kp4_carve.TOP := kp_top
+top_kp4_carve.SOURCES := rtl/kp4.f
+top_kp4_carve.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_carve.MODULE := test_top_carve
