@@ -913,7 +913,7 @@ async def back_to_back(dut):
     orders = [(first, second) for first in "RS" for second in "RS"]
     layouts = [(0, 0), (LOSSLESS_PRIO, LOSSLESS_PRIO), (0, LOSSLESS_PRIO), (LOSSLESS_PRIO, 0)]
 
-    def one_cell(port, kind, prio, psn):
+    def short_frame(port, kind, prio, psn):
         pcp = None if prio == 0 else prio
         if kind == "R":
             return response(port, 60, psn=psn, pcp=pcp)
@@ -927,14 +927,14 @@ async def back_to_back(dut):
         for prios in layouts:
             for order in orders:
                 # room for the larger of the pair's responses, a tagged one taking two cells
-                room = max([charge_of(one_cell(0, kind, prio, 0)) for kind, prio in zip(order, prios) if kind == "R"],
+                room = max([charge_of(short_frame(0, kind, prio, 0)) for kind, prio in zip(order, prios) if kind == "R"],
                            default=1)
                 for port in range(ports):
                     await env.write(regs.port_reg(port, regs.P_CARVE), env.model.carve_port_used[port] + room)
                 await env.write(regs.COMMIT, 1)
                 pairs = []
                 for port in range(ports):
-                    pairs.append([env.queue_frame(one_cell(port, kind, prio, psn + index), port)
+                    pairs.append([env.queue_frame(short_frame(port, kind, prio, psn + index), port)
                                   for index, (kind, prio) in enumerate(zip(order, prios))])
                 psn += 2
                 await env.settle()
