@@ -169,6 +169,10 @@ module kp_top (
   wire ad_dec_valid;
   wire [KP_DEC_W-1:0] ad_dec_data;
   wire [NQ*KP_CNT_W-1:0] ad_pp_occ;
+  wire [NQ*KP_CNT_W-1:0] ad_pp_occ_all;
+  wire [KP_CNT_W-1:0] ad_shared_total;
+  wire [NUM_PORTS*KP_CNT_W-1:0] ad_carve_port_used;
+  wire [NUM_PORTS*KP_AD_CARVE_EV_W-1:0] ad_carve_ev;
   wire [NQ-1:0] ad_pp_hdrm_nz;
   wire [NQ-1:0] ad_pp_pending;
   wire ad_enq_valid;
@@ -231,9 +235,11 @@ module kp_top (
   wire [KP_LEN_W-1:0] lk_deq_len;
   wire lk_rel0_valid;
   wire [KP_QID_W-1:0] lk_rel0_qid;
+  wire lk_rel0_carve;
   wire lk_rel1_valid;
   wire [KP_QID_W-1:0] lk_rel1_qid;
   wire [KP_PKT_CELLS_W-1:0] lk_rel1_cells;
+  wire lk_rel1_carve;
   wire lk_unch_valid;
   wire [KP_UN_W-1:0] lk_unch_data;
   wire [KP_CNT_W-1:0] lk_held_cells;
@@ -250,9 +256,6 @@ module kp_top (
   wire [KP_CR_W-1:0] sc_cr_data;
   wire sc_ev_host_pkt;
   wire sc_busy;
-  wire sc_tm_valid;
-  wire sc_tm_en;
-  wire [KP_DEPTH_W-1:0] sc_tm_deq;
 
   // pfc
   wire [NQ-1:0] pf_xoff;
@@ -274,6 +277,7 @@ module kp_top (
   wire [NUM_PORTS*16-1:0] cs_pause_quanta;
   wire [NUM_PORTS*20-1:0] cs_refresh;
   wire [NUM_PORTS*KP_CNT_W-1:0] cs_headroom;
+  wire [NUM_PORTS*KP_CNT_W-1:0] cs_carve;
   wire [NQ*KP_CNT_W-1:0] cs_floor;
   wire [NQ*KP_CNT_W-1:0] cs_floor_next;
   wire [NQ*KP_ALPHA_W-1:0] cs_alpha;
@@ -413,14 +417,17 @@ module kp_top (
     .qc_init_done(qc_init_done),
     .lk_rel0_valid(lk_rel0_valid),
     .lk_rel0_qid(lk_rel0_qid),
+    .lk_rel0_carve(lk_rel0_carve),
     .lk_rel1_valid(lk_rel1_valid),
     .lk_rel1_qid(lk_rel1_qid),
     .lk_rel1_cells(lk_rel1_cells),
+    .lk_rel1_carve(lk_rel1_carve),
     .lk_held_cells(lk_held_cells),
     .pf_xoff(pf_xoff),
     .pf_drop_mode(pf_drop_mode),
     .cs_lossless_mask(cs_lossless_mask),
     .cs_headroom(cs_headroom),
+    .cs_carve(cs_carve),
     .cs_floor(cs_floor),
     .cs_floor_next(cs_floor_next),
     .cs_alpha(cs_alpha),
@@ -436,12 +443,16 @@ module kp_top (
     .ad_dec_valid(ad_dec_valid),
     .ad_dec_data(ad_dec_data),
     .ad_pp_occ(ad_pp_occ),
+    .ad_pp_occ_all(ad_pp_occ_all),
     .ad_pp_hdrm_nz(ad_pp_hdrm_nz),
     .ad_pp_pending(ad_pp_pending),
     .ad_enq_valid(ad_enq_valid),
     .ad_enq_qid(ad_enq_qid),
     .ad_enq_hdrm(ad_enq_hdrm),
     .ad_charged(ad_charged),
+    .ad_shared_total(ad_shared_total),
+    .ad_carve_port_used(ad_carve_port_used),
+    .ad_carve_ev(ad_carve_ev),
     .cnp_tdata(cnp_tdata),
     .cnp_tvalid(cnp_tvalid),
     .cnp_tready(cnp_tready),
@@ -550,9 +561,11 @@ module kp_top (
     .lk_q_nonempty(lk_q_nonempty),
     .lk_rel0_valid(lk_rel0_valid),
     .lk_rel0_qid(lk_rel0_qid),
+    .lk_rel0_carve(lk_rel0_carve),
     .lk_rel1_valid(lk_rel1_valid),
     .lk_rel1_qid(lk_rel1_qid),
     .lk_rel1_cells(lk_rel1_cells),
+    .lk_rel1_carve(lk_rel1_carve),
     .lk_unch_valid(lk_unch_valid),
     .lk_unch_data(lk_unch_data),
     .qc_unch_ready(qc_unch_ready),
@@ -560,26 +573,6 @@ module kp_top (
     .lk_used_cells(lk_used_cells),
     .lk_int_parity(lk_int_parity),
     .lk_busy(lk_busy)
-  );
-
-  // dequeue depth, sampled at each packet's first cell read
-  kp_sched_depth #(
-    .NUM_PORTS(NUM_PORTS)
-  ) u_sched_depth (
-    .clk(clk),
-    .scan_en(scan_en),
-    .rst_n(rst_sync_n),
-    .lk_rd_valid(lk_rd_valid),
-    .lk_rd_first(lk_rd_side[KP_RS_FIRST]),
-    .lk_rd_len(lk_rd_side[KP_RS_META_LSB+KP_HM_LEN_LSB+:KP_LEN_W]),
-    .bf_rd_ready(bf_rd_ready),
-    .bf_rd_fire(bf_rd_fire),
-    .bf_rd_rl(bf_rd_rl),
-    .ad_pp_occ(ad_pp_occ),
-    .cs_telem_en(cs_telem_en),
-    .sc_tm_valid(sc_tm_valid),
-    .sc_tm_en(sc_tm_en),
-    .sc_tm_deq(sc_tm_deq)
   );
 
   kp_sched #(
@@ -598,17 +591,19 @@ module kp_top (
     .lk_deq_len(lk_deq_len),
     .sc_rd_room(sc_rd_room),
     .lk_rd_valid(lk_rd_valid),
+    .lk_rd_side(lk_rd_side),
     .bf_rd_ready(bf_rd_ready),
+    .bf_rd_fire(bf_rd_fire),
+    .bf_rd_rl(bf_rd_rl),
     .bf_out_valid(bf_out_valid),
     .bf_out_data(bf_out_data),
     .bf_out_side(bf_out_side),
     .bf_out_ecc_err(bf_out_ecc_err),
-    .sc_tm_valid(sc_tm_valid),
-    .sc_tm_en(sc_tm_en),
-    .sc_tm_deq(sc_tm_deq),
+    .ad_pp_occ_all(ad_pp_occ_all),
     .cs_strict_mask(cs_strict_mask),
     .cs_drr_quantum(cs_drr_quantum),
     .cs_qstopped(cs_qstopped),
+    .cs_telem_en(cs_telem_en),
     .host_tdata(host_tdata),
     .host_tkeep(host_tkeep),
     .host_tvalid(host_tvalid),
@@ -716,6 +711,7 @@ module kp_top (
     .ig_ev(ig_ev),
     .ic_ev(ic_ev),
     .ad_ev(ad_ev),
+    .ad_carve_ev(ad_carve_ev),
     .ad_gev(ad_gev),
     .ad_overrun_ev(ad_overrun_ev),
     .ad_drop_valid(ad_drop_valid),
@@ -745,6 +741,8 @@ module kp_top (
     .pr_busy(pr_busy),
     .lk_used_cells(lk_used_cells),
     .ad_charged(ad_charged),
+    .ad_shared_total(ad_shared_total),
+    .ad_carve_port_used(ad_carve_port_used),
     .bf_bank_awake(bf_bank_awake),
     .lk_bank_live(lk_bank_live),
     .qc_init_done(qc_init_done),
@@ -767,6 +765,7 @@ module kp_top (
     .cs_pause_quanta(cs_pause_quanta),
     .cs_refresh(cs_refresh),
     .cs_headroom(cs_headroom),
+    .cs_carve(cs_carve),
     .cs_floor(cs_floor),
     .cs_floor_next(cs_floor_next),
     .cs_alpha(cs_alpha),
