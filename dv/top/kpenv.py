@@ -140,6 +140,9 @@ class KpEnv:
         self.telem_check = True
         self.telem_exact_enq = False
         self.telem_exact_deq = False
+        # ENQ_DEPTH is also held exact wherever the model's timing shows that no cell or charge of the queue can
+        # have left between the first charged frame and the packet's decision
+        self.telem_enq_condition = False
         self.stamps = []
         # bounded, because an environment that puts its packets together itself never takes these
         self.host_timing = deque(maxlen=4096)
@@ -345,6 +348,15 @@ class KpEnv:
 
         def check_bounds(bounds):
             stamp.bounds = bounds
+            if self.telem_enq_condition:
+                stamp.enq_condition = depths.enq_exact(expected)
+            if stamp.enq_condition is not None:
+                wanted = telem.saturate(stamp.enq_condition)
+                if fields.enq != wanted:
+                    self.error(f"{label}: ENQ_DEPTH {fields.enq}, the model's release points give exactly {wanted}")
+                if stamp.enq_exact is not None and stamp.enq_exact != wanted:
+                    self.error(f"{label}: the model's exact ENQ_DEPTH {stamp.enq_exact} differs from {wanted} of "
+                               "its release points")
             for name, seen, window, wanted in (("ENQ_DEPTH", fields.enq, bounds.enq, stamp.enq_exact),
                                                ("DEQ_DEPTH", fields.deq, bounds.deq, stamp.deq_exact)):
                 if not window.holds(seen):

@@ -362,6 +362,31 @@ class DepthWindow:
         return sum(frame.stored for frame in self.queues.get(packet.queue, ())
                    if frame.forwarded and not frame.delivered and packet.first < frame.first <= offer)
 
+    def enq_exact(self, outcome):
+        """ENQ_DEPTH of a packet where no cell of its accounting queue can be read and no charge released from the
+        first beat of the earliest frame still charged up to the packet's decision bound, or None.
+
+        An earlier frame counts with its charge less the releases that came before the packet's first beat, and
+        no other release of it may land by the bound. The reads of a frame still in the buffer come after the
+        packet's host beats, so this is asked once those beats are known, as the bounds are."""
+        packet = self.frame(outcome)
+        if packet is None or packet.decided == INF:
+            return None
+        # the decision comes before the first host beat, which may be well inside the bound
+        decided = min(packet.decided, packet.offer)
+        depth = 0
+        for frame in self.queues.get(packet.queue, ()):
+            if frame is packet or frame.first >= packet.first:
+                continue
+            remaining = frame.charge
+            for release in frame.releases:
+                if release.latest < packet.first:
+                    remaining -= release.cells
+                elif release.earliest <= decided:
+                    return None
+            depth += max(remaining, 0)
+        return depth
+
     def _prune(self, queue):
         frames = self.queues[queue]
         starts = [frame.first for frame in frames if not frame.delivered and frame.forwarded]
@@ -395,6 +420,7 @@ class Stamp:
     enq_exact: int = None
     deq_exact: int = None
     outcome: object = None
+    enq_condition: int = None
 
 
 class Telemetry:
