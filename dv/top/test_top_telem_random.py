@@ -1,13 +1,16 @@
+import math
 import os
 import random
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from kp4env import PortsEnv
+from kp4env import WIRE_BYTES, PortsEnv, find_cells, flip
 from kpenv import packets, regs, watchdog
 from kpmac import wire_record
 from kpmodel import telem
+from kpmodel.lossless import PFC_WIRE_BYTES, QUANTUM_BITS, delay_bytes, headroom_allowance
+from test_top_ecc import victim_payload
 
 SHARED_POOL = 14000
 FLOOR = 16
@@ -50,6 +53,28 @@ WIDE_WINDOW = 64
 # a drain that delivers nothing for this long has lost a packet
 DRAIN_QUIET = 20000
 
+# lossless priorities of each port and the pausing partner
+LOSSLESS_COUNTS = (1, 2)
+XOFF_CELLS = (60, 400)
+PARTNER_RESPONSE = (0, 200)
+CABLE_CYCLES = (0, 50)
+PAUSE_QUANTA = (300, 0xFFFF)
+# the model releases a packet's cells when the host has taken it, later than the block, so it may hold a queue
+# in XOFF for longer and charge its frames to headroom
+HEADROOM_MARGIN = 400
+
+# ECN thresholds of every queue, so that frames of a queue with an exact depth are marked by the LFSR draw
+ECN_MIN = (0, 20)
+ECN_MAX = (150, 1200)
+ECN_SLOPE = (40, 400)
+ECT_SHARE = 0.8
+
+# the reset comes in this part of the stimulus, and the uncorrectable error in a fill phase after it
+RESET_WINDOW = (0.2, 0.4)
+RESET_TRAFFIC = (500, 3000)
+VICTIM_LENGTH = 1400
+WORD_BITS = 72
+
 
 def mixed_ready(rng):
     """Host stalls of a mixed phase: runs of random ready with stalls of a few hundred cycles among them."""
@@ -81,6 +106,13 @@ class Sources:
         self.heavy_share = 0.6
         # while set, each port sends good RoCEv2 frames on its primer priority only
         self.primer = None
+        self.lossless = [set() for _ in range(env.num_ports)]
+        self.paused_draws = 0
+        # a queue whose depth is exact takes ECT frames, and one of them may take the victim of the ECC error
+        self.ect_queue = lambda queue: False
+        self.ect = 0
+        self.victim_queues = set()
+        self.victim = None
         for port in range(env.num_ports):
             env.driver.set_source(port, self._source(port))
             env.driver.gap[port] = self._gap
@@ -116,14 +148,23 @@ class Sources:
             length = rng.randint(minimum, maximum)
         return min(max(length, minimum), maximum)
 
-    def tags(self, least=0):
+    def tags(self, least=0, port=None):
+        """VLAN tags; frames other than RoCEv2 keep off the lossless priorities of their port, which only the
+        RoCEv2 sources pause."""
         rng = self.rng
         count = rng.choice((0, 0, 1, 1, 2))
         count = max(count, least)
         tpids = (packets.TPID_STAG, packets.TPID_CTAG) if count == 2 else (packets.TPID_CTAG,)
-        return [(tpids[i], rng.randint(0, 7), rng.randint(1, 4000)) for i in range(count)]
+        allowed = [prio for prio in range(8) if port is None or prio not in self.lossless[port]]
+        return [(tpids[i], rng.choice(allowed), rng.randint(1, 4000)) for i in range(count)]
 
-    def roce(self, port, qpn, **extra):
+    def unpaused(self, port, prio):
+        if prio not in self.lossless[port] or not self.env.paused(port, prio):
+            return prio
+        self.paused_draws += 1
+        return self.rng.choice([other for other in range(8) if not self.env.paused(port, other)])
+
+    def roce(self, port, qpn, ect=False, **extra):
         """A RoCEv2 frame whose outer PCP, or DSCP on a port that trusts it, picks its received priority."""
         rng = self.rng
         if self.primer is not None:
@@ -132,6 +173,7 @@ class Sources:
             draw = rng.random()
             prio = self.heavy[port][0 if draw < 0.7 * self.heavy_share else 1] if draw < self.heavy_share else \
                 rng.randrange(8)
+            prio = self.unpaused(port, prio)
         trust = self.trust_dscp[port]
         tags = self.tags(least=0 if trust or prio == 0 else 1)
         dscp = 8 * prio + rng.randrange(8) if trust else rng.randrange(64)
@@ -140,22 +182,45 @@ class Sources:
             tags[0] = (tpid, prio if not trust else rng.randint(0, 7), vid)
         ipv = rng.choice((4, 6))
         ecn = 3 if rng.random() < 0.1 else 0
+        # the mark of an ECT frame is drawn against the queue's depth, which must be exact
+        if ect and self.ect_queue(8 * port + prio) and (trust or tags) and rng.random() < ECT_SHARE:
+            ecn = rng.choice((1, 2))
+            self.ect += 1
         minimum = len(packets.roce(qpn, ipv=ipv, tags=tags))
         length = self.length(max(minimum, 60), self.max_frame[port] - 4)
         self.psn += 1
         return packets.roce_sized(qpn, length, psn=self.psn, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp, **extra)
 
+    def victim_frame(self, port):
+        """A RoCEv2 frame with a payload found nowhere else in the buffer, for a queue with an exact depth."""
+        queue = self.rng.choice(sorted(queue for queue in self.victim_queues if queue // 8 == port))
+        prio = queue % 8
+        self.victim_queues = set()
+        self.psn += 1
+        if self.trust_dscp[port]:
+            frame = packets.roce(QPNS_PLAIN[0], psn=self.psn, payload=victim_payload(port, VICTIM_LENGTH),
+                                 dscp=8 * prio)
+        else:
+            frame = packets.roce(QPNS_PLAIN[0], psn=self.psn, payload=victim_payload(port, VICTIM_LENGTH),
+                                 tags=((packets.TPID_CTAG, prio, 100 + prio),))
+        record = wire_record(packets.with_fcs(frame), port)
+        record.kind = "victim"
+        self.victim = record
+        return record
+
     def draw(self, port):
         rng = self.rng
+        if any(queue // 8 == port for queue in self.victim_queues):
+            return self.victim_frame(port)
         kind = "roce" if self.primer is not None else rng.choices(self.names, self.weights)[0]
         self.kinds[kind] = self.kinds.get(kind, 0) + 1
         self.index += 1
         fcs_error = False
         max_frame = self.max_frame[port]
         if kind == "roce":
-            frame = self.roce(port, rng.choice(QPNS_PLAIN))
+            frame = self.roce(port, rng.choice(QPNS_PLAIN), ect=True)
         elif kind == "roce_override":
-            frame = self.roce(port, rng.choice(QPNS_OVERRIDE)[0])
+            frame = self.roce(port, rng.choice(QPNS_OVERRIDE)[0], ect=True)
         elif kind == "unknown_qp":
             frame = self.roce(port, UNKNOWN_QPN)
         elif kind == "bad_icrc":
@@ -164,27 +229,27 @@ class Sources:
             frame = self.roce(port, rng.choice(QPNS_PLAIN))
             fcs_error = True
         elif kind == "udp":
-            tags = self.tags()
+            tags = self.tags(port=port)
             ipv = rng.choice((4, 6))
             minimum = max(len(packets.udp_ip(ipv=ipv, tags=tags)), 60)
             frame = packets.udp_sized(self.length(minimum, max_frame - 4), ipv=ipv, tags=tags, seed=self.index)
         elif kind == "bad_ipcsum":
-            tags = self.tags()
+            tags = self.tags(port=port)
             minimum = max(len(packets.udp_ip(tags=tags)), 60)
             frame = packets.udp_sized(self.length(minimum, max_frame - 4), tags=tags, seed=self.index)
             frame = packets.corrupt_ipv4_checksum(frame, 14 + 4 * len(tags))
         elif kind == "bad_length":
-            tags = self.tags()
+            tags = self.tags(port=port)
             minimum = max(len(packets.udp_ip(tags=tags)), 60) + 12
             frame = packets.udp_sized(self.length(minimum, max_frame - 4), tags=tags, seed=self.index)
             frame = packets.set_ip_length(frame, 14 + 4 * len(tags), rng.choice((-8, -4, -1, 1, 4)))
         elif kind == "oversize":
             length = rng.randint(max_frame - 3, min(max_frame + 300, 16316))
-            frame = packets.raw_l2(length, tags=self.tags(), seed=self.index)
+            frame = packets.raw_l2(length, tags=self.tags(port=port), seed=self.index)
         elif kind == "runt":
             frame = packets.raw_l2(rng.randint(14, 59), seed=self.index)
         else:
-            frame = packets.raw_l2(self.length(60, max_frame - 4), tags=self.tags(), seed=self.index)
+            frame = packets.raw_l2(self.length(60, max_frame - 4), tags=self.tags(port=port), seed=self.index)
         record = wire_record(packets.with_fcs(frame), port, fcs_error=fcs_error)
         record.kind = kind
         return record
@@ -204,6 +269,46 @@ class TelemEnv(PortsEnv):
         self.drain_exact_after = None
         self.drain_queues = set()
         self.deq_marks = 0
+        self.telem_enq_condition = True
+        self.lossless = True
+        # pause intervals of the partner of every port and priority, as [start, end) cycles
+        self.pauses = [[[] for _ in range(8)] for _ in range(self.num_ports)]
+        self.apply_delay = [0] * self.num_ports
+        self.pfc_frames_seen = 0
+        self.wire_bits = int(WIRE_BYTES[self.num_ports] * 8)
+        cocotb.start_soon(self._partner())
+
+    # pausing link partner
+    async def _partner(self):
+        while True:
+            await ClockCycles(self.dut.clk, 16)
+            self.take_pfc()
+
+    def take_pfc(self):
+        """PFC frames the block sent, counted in the model and applied by each partner after its delay."""
+        for port in range(self.num_ports):
+            frames, self.port_pfc[port] = self.port_pfc[port], []
+            for cycle, pfc in frames:
+                self.pfc_frames_seen += 1
+                name = "PFC_XOFF_FRAMES" if any(pfc["times"]) else "PFC_XON_FRAMES"
+                self.model.port_stats[port][name] += 1
+                start = cycle + self.apply_delay[port]
+                for prio in range(8):
+                    if not pfc["enables"] >> prio & 1:
+                        continue
+                    intervals = self.pauses[port][prio]
+                    if intervals and intervals[-1][1] > start:
+                        intervals[-1][1] = start
+                    if pfc["times"][prio]:
+                        length = math.ceil(pfc["times"][prio] * QUANTUM_BITS / self.wire_bits)
+                        intervals.append([start, start + length])
+
+    def paused(self, port, prio):
+        self.take_pfc()
+        intervals = self.pauses[port][prio]
+        while intervals and intervals[0][1] <= self.cycle:
+            intervals.pop(0)
+        return bool(intervals) and intervals[0][0] <= self.cycle
 
     def _model_receive(self, record):
         super()._model_receive(record)
@@ -243,6 +348,13 @@ class RandomTelem:
         # accounting queues whose frames get an exact enqueue depth in the present fill phase
         self.exact_queues = set()
         self.exact_marks = {"enq": 0, "queues left": 0}
+        self.sources.ect_queue = lambda queue: queue in self.exact_queues
+        self.reset_at = None
+        self.resets = 0
+        self.writing = False
+        self.writes_held = False
+        self.ecc_due = False
+        self.ecc_injected = 0
         env.received_listeners.append(self._received)
         env.host.set_pause_generator(self._host_ready(random.Random(self.seed + 2)))
 
@@ -300,30 +412,118 @@ class RandomTelem:
         return waiting >= OUTPUT_FULL_CELLS
 
     # phases
-    async def configure(self):
+    async def configure(self, reset=True):
+        """Registers drawn afresh, after a reset of its own or one that came in mid-traffic."""
         env = self.env
         rng = self.rng
         sources = self.sources
         strict = rng.choice((0, 0x80, 0xC0, rng.randint(0, 255)))
-        await env.bring_up(ports=0, shared_pool=SHARED_POOL, alpha=ALPHA, floor=FLOOR,
-                           global_regs={regs.CNP_INTERVAL: CNP_INTERVAL, regs.STRICT_MASK: strict})
+        if reset:
+            await env.reset()
+        await env.wait_init()
+        await env.write(regs.SHARED_POOL, SHARED_POOL)
+        await env.write(regs.CNP_INTERVAL, CNP_INTERVAL)
+        await env.write(regs.STRICT_MASK, strict)
         for prio in range(8):
             await env.write(regs.DRR_QUANTUM + 4 * prio, rng.choice((256, 1024, 2048, 9216)))
+
         default_prio = []
+        xoff = []
         for port in range(self.num_ports):
             sources.trust_dscp[port] = rng.random() < 0.4
             sources.max_frame[port] = rng.choice((1522, 2048, 4096, 9216, 9216))
             default_prio.append(rng.randrange(8))
-            await env.write(regs.port_reg(port, regs.P_CFG), int(sources.trust_dscp[port]) | (default_prio[-1] << 1))
-            await env.write(regs.port_reg(port, regs.P_MAX_FRAME), sources.max_frame[port])
+            choices = [prio for prio in range(1, 8) if prio != default_prio[-1]]
+            sources.lossless[port] = set(rng.sample(choices, rng.choice(LOSSLESS_COUNTS)))
+            lossless = sum(1 << prio for prio in sources.lossless[port])
+            cfg = int(sources.trust_dscp[port]) | (default_prio[-1] << 1) | (lossless << 8)
+
+            # headroom by the sizing rule for the partner's delay
+            response = rng.randint(*PARTNER_RESPONSE)
+            cable = rng.randint(*CABLE_CYCLES)
+            env.apply_delay[port] = math.ceil(PFC_WIRE_BYTES / WIRE_BYTES[self.num_ports]) + 2 * cable + response
+            delay = delay_bytes(response, cable, WIRE_BYTES[self.num_ports])
+            headroom = len(sources.lossless[port]) * headroom_allowance(sources.max_frame[port], delay)
+            quanta = rng.choice((PAUSE_QUANTA[1], rng.randint(*PAUSE_QUANTA)))
+            pause_cycles = quanta * QUANTUM_BITS // env.wire_bits
+            port_regs = {regs.P_CFG: cfg, regs.P_MAX_FRAME: sources.max_frame[port],
+                         regs.P_HEADROOM: headroom + HEADROOM_MARGIN, regs.P_PAUSE_QUANTA: quanta,
+                         regs.P_REFRESH: min(pause_cycles // 2, 50000)}
+            for offset, value in port_regs.items():
+                await env.write(regs.port_reg(port, offset), value)
+
+            for prio in range(8):
+                queue_regs = {regs.Q_ALPHA: ALPHA, regs.Q_FLOOR: FLOOR}
+                low = rng.randint(*ECN_MIN)
+                queue_regs.update({regs.Q_ECN_MIN: low, regs.Q_ECN_MAX: low + rng.randint(*ECN_MAX),
+                                   regs.Q_ECN_SLOPE: rng.randint(*ECN_SLOPE)})
+                if prio in sources.lossless[port]:
+                    threshold = rng.randint(*XOFF_CELLS)
+                    xoff.append((port, prio, threshold))
+                    queue_regs.update({regs.Q_XOFF: threshold, regs.Q_XON: rng.randint(0, threshold // 2)})
+                for offset, value in queue_regs.items():
+                    await env.write(regs.queue_reg(port, prio, offset), value)
+        await env.write(regs.COMMIT, 1)
+
+        for port in range(self.num_ports):
             await env.telem_enable(port, 1)
         for qpn in QPNS_PLAIN:
             await env.qp_install(qpn)
         for qpn, prio in QPNS_OVERRIDE:
             await env.qp_install(qpn, ovr_en=True, ovr_prio=prio)
         await env.enable_ports((1 << self.num_ports) - 1)
-        env.log.info("STRICT_MASK 0x%02x; by port TRUST_DSCP %s, DEFAULT_PRIO %s, MAX_FRAME %s", strict,
-                     sources.trust_dscp, default_prio, sources.max_frame)
+        env.log.info("STRICT_MASK 0x%02x; by port TRUST_DSCP %s, DEFAULT_PRIO %s, MAX_FRAME %s, lossless %s; "
+                     "XOFF by queue %s", strict, sources.trust_dscp, default_prio, sources.max_frame,
+                     [sorted(prios) for prios in sources.lossless], xoff)
+
+    async def reset_in_traffic(self):
+        """Traffic with the host reading, then a reset with frames and packets in flight."""
+        env = self.env
+        self.phase = "mixed"
+        self.sources.on = True
+        await ClockCycles(self.dut.clk, self.rng.randint(*RESET_TRAFFIC))
+        self.writes_held = True
+        while self.writing:
+            await RisingEdge(self.dut.clk)
+        env.log.info("reset at cycle %d with %d packets buffered", env.edge_index(), env.pending())
+        env.take_pfc()
+        self.sources.on = False
+        self.exact_queues = set()
+        await env.reset()
+        env.port_pfc = [[] for _ in range(self.num_ports)]
+        await self.configure(reset=False)
+        self.writes_held = False
+        self.resets += 1
+        self.ecc_due = True
+
+    def inject_error(self):
+        """A double-bit error in a stored cell of the victim, which the host output has not read."""
+        env = self.env
+        record = self.sources.victim
+        self.sources.victim = None
+        outcome = getattr(record, "outcome", None)
+        if outcome is None or not outcome.forwarded:
+            return
+        data = outcome.data
+        cells = [data[64 * index:64 * index + 64] for index in range(2, len(data) // 64)]
+        found = find_cells(self.dut, cells)
+        if len(found) != len(cells):
+            env.error(f"{len(found)} of {len(cells)} victim cells found in the data banks")
+            return
+        pick = self.rng.choice(sorted(found))
+        bank, row = found[pick]
+        word = self.rng.randrange(8)
+        bits = self.rng.sample(range(64), 2)
+        flip(self.dut.u_buf.g_bank[bank].u_ram.mem[row], [WORD_BITS * word + bit for bit in bits])
+        cell = pick + 2
+        env.loose[id(outcome)] = (64 * cell + 8 * word, 64 * cell + 8 * word + 8)
+        outcome.meta.ecc = True
+        env.model.global_stats["ECC_UNCORRECTABLE"] += 1
+        env.model.int_status |= 1 << regs.INT_ECC_UNCORRECTABLE
+        self.ecc_due = False
+        self.ecc_injected += 1
+        env.log.info("uncorrectable error in cell %d of the victim on port %d, bank %d row %d", cell,
+                     outcome.meta.port, bank, row)
 
     async def wait_quiet_mac(self):
         self.sources.on = False
@@ -338,20 +538,26 @@ class RandomTelem:
         clk = self.dut.clk
         self.host_stall = True
         start = env.edge_index()
-        self.sources.primer = [rng.choice([prio for prio in range(8) if prio not in heavy])
-                               for heavy in self.sources.heavy]
+        self.sources.primer = [rng.choice([prio for prio in range(8) if prio not in heavy and prio not in lossless])
+                               for heavy, lossless in zip(self.sources.heavy, self.sources.lossless)]
         self.sources.on = True
         while not self.output_full() and env.edge_index() - start < cycles:
             await ClockCycles(clk, 16)
         self.sources.primer = None
         if self.output_full():
             self.exact_queues = self.empty_queues()
+            if self.ecc_due:
+                self.sources.victim_queues = {queue for queue in self.exact_queues
+                                              if queue % 8 not in self.sources.lossless[queue // 8]}
         await ClockCycles(clk, max(cycles - (env.edge_index() - start), 0))
 
         # every frame is decided before the host reads again
         await self.wait_quiet_mac()
         await ClockCycles(clk, self.append_cycles)
         self.exact_queues = set()
+        self.sources.victim_queues = set()
+        if self.sources.victim is not None:
+            self.inject_error()
 
     async def quiet(self):
         """The MAC stops with the host stalled, then the host drains the buffer. Once the last frame is decided
@@ -411,8 +617,13 @@ class RandomTelem:
     async def phases(self):
         env = self.env
         rng = self.rng
-        while env.edge_index() < self.stop:
+        while env.edge_index() < self.stop or self.ecc_due:
+            if not self.resets and env.edge_index() >= self.reset_at:
+                await self.reset_in_traffic()
+                continue
             phase = rng.choices([name for name, _ in PHASES], [weight for _, weight in PHASES])[0]
+            if env.edge_index() >= self.stop:
+                phase = "fill"
             self.phase_counts[phase] += 1
             self.sources.new_phase(0.85 if phase == "fill" else 0.6)
             if phase == "quiet":
@@ -433,7 +644,11 @@ class RandomTelem:
         rng = self.rng
         while env.edge_index() < self.stop:
             await ClockCycles(self.dut.clk, rng.randint(*TELEM_PERIOD))
+            if self.writes_held:
+                continue
+            self.writing = True
             await env.telem_enable(rng.randrange(self.num_ports), 1 if rng.random() < 0.75 else 0)
+            self.writing = False
             self.telem_writes += 1
 
     # figures
@@ -461,11 +676,20 @@ class RandomTelem:
             "DEQ windows of one value": sum(1 for stamp in bounded if stamp.bounds.deq.exact()),
             "ENQ exact": sum(1 for stamp in stamps if stamp.enq_exact is not None),
             "ENQ exact above 0": sum(1 for stamp in stamps if stamp.enq_exact),
+            "ENQ exact by the release points": sum(1 for stamp in stamps if stamp.enq_condition is not None),
+            "ENQ exact by the release points above 0": sum(1 for stamp in stamps if stamp.enq_condition),
             "DEQ exact": sum(1 for stamp in stamps if stamp.deq_exact is not None),
             "largest ENQ_DEPTH": max((stamp.enq for stamp in stamps), default=0),
             "largest DEQ_DEPTH": max((stamp.deq for stamp in stamps), default=0),
             "DEQ exact above 0": sum(1 for stamp in stamps if stamp.deq_exact),
             "exact marks": dict(self.exact_marks, deq=env.deq_marks),
+            "ECT frames": self.sources.ect,
+            "marked by the block": sum(1 for stamp in stamps if stamp.meta.mark),
+            "uncorrectable errors": self.ecc_injected,
+            "stamped with bit 95": sum(1 for stamp in stamps if stamp.meta.ecc),
+            "resets": self.resets,
+            "PFC frames": env.pfc_frames_seen,
+            "draws moved off a paused priority": self.sources.paused_draws,
             "phases": self.phase_counts,
             "frames by kind": dict(sorted(self.sources.kinds.items())),
         }
@@ -477,15 +701,18 @@ class RandomTelem:
                      os.environ.get("COCOTB_RANDOM_SEED", "unset"), cycles, self.num_ports)
         await self.configure()
         self.stop = env.edge_index() + cycles
+        self.reset_at = env.edge_index() + int(cycles * self.rng.uniform(*RESET_WINDOW))
         writes = cocotb.start_soon(self.write_enables())
         await self.phases()
         await writes
         try:
-            await env.finish_ports(qpns=QPNS_PLAIN + tuple(qpn for qpn, _ in QPNS_OVERRIDE))
+            await env.finish_ports(qpns=QPNS_PLAIN + tuple(qpn for qpn, _ in QPNS_OVERRIDE), expect_pfc=True)
         finally:
             figures = self.stimulus_figures()
             env.log.info("stimulus: %s", figures)
-        for name in ("stamped", "plain", "either by the enable rule", "ENQ exact above 0", "DEQ exact above 0"):
+        for name in ("stamped", "plain", "either by the enable rule", "ENQ exact above 0", "DEQ exact above 0",
+                     "ENQ exact by the release points above 0", "marked by the block", "stamped with bit 95",
+                     "resets", "PFC frames"):
             if not figures[name]:
                 env.error(f"the run gave no packet of the kind '{name}'")
         env.check()
