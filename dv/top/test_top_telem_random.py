@@ -65,8 +65,8 @@ HEADROOM_MARGIN = 400
 
 # ECN thresholds of every queue, so that frames of a queue with an exact depth are marked by the LFSR draw
 ECN_MIN = (0, 20)
-ECN_MAX = (150, 1200)
-ECN_SLOPE = (40, 400)
+ECN_MAX = (30, 300)
+ECN_SLOPE = (100, 1000)
 ECT_SHARE = 0.8
 
 # the reset comes in this part of the stimulus, and the uncorrectable error in a fill phase after it
@@ -74,6 +74,13 @@ RESET_WINDOW = (0.2, 0.4)
 RESET_TRAFFIC = (500, 3000)
 VICTIM_LENGTH = 1400
 WORD_BITS = 72
+# fill phases added after the stimulus when none after the reset took the error
+LATE_FILLS = 3
+
+# storm watchdog time, and frames sent to each queue in drop mode
+STORM_US = 2
+CYCLES_PER_US = 333
+DROP_MODE_FRAMES = 2
 
 
 def mixed_ready(rng):
@@ -113,12 +120,23 @@ class Sources:
         self.ect = 0
         self.victim_queues = set()
         self.victim = None
+        # queues put in drop mode, which take no frame until the model has emptied them
+        self.stormed = set()
+        # while set, failed RoCEv2 frames keep off the lossless priorities, so that their queues keep exact depths
+        # up to XOFF
+        self.lossless_clean = False
+        self.drop_mode_prios = [[] for _ in range(env.num_ports)]
+        self.drop_mode_records = []
         for port in range(env.num_ports):
             env.driver.set_source(port, self._source(port))
             env.driver.gap[port] = self._gap
 
-    def new_phase(self, heavy_share):
+    def new_phase(self, heavy_share, lossless_share=0.0):
         self.heavy = [self.rng.sample(range(8), 2) for _ in range(self.env.num_ports)]
+        for port, heavy in enumerate(self.heavy):
+            if self.rng.random() < lossless_share:
+                heavy[0] = self.rng.choice(sorted(self.lossless[port]))
+                heavy[1] = self.rng.choice([prio for prio in range(8) if prio != heavy[0]])
         self.heavy_share = heavy_share
 
     def _gap(self):
@@ -127,6 +145,8 @@ class Sources:
 
     def _source(self, port):
         def source(_port, _cycle):
+            if self.drop_mode_prios[port]:
+                return self.drop_mode_frame(port)
             if not self.on or self.env.model.charged_total > CHARGE_LIMIT:
                 return None
             return self.draw(port)
@@ -158,13 +178,23 @@ class Sources:
         allowed = [prio for prio in range(8) if port is None or prio not in self.lossless[port]]
         return [(tpids[i], rng.choice(allowed), rng.randint(1, 4000)) for i in range(count)]
 
-    def unpaused(self, port, prio):
-        if prio not in self.lossless[port] or not self.env.paused(port, prio):
+    def blocked(self, port, prio):
+        queue = 8 * port + prio
+        if queue in self.stormed:
+            if self.env.model.queues[queue].drop_mode:
+                return True
+            self.stormed.discard(queue)
+        return prio in self.lossless[port] and self.env.paused(port, prio)
+
+    def unblocked(self, port, prio, failing=False):
+        clean = failing and self.lossless_clean
+        if not self.blocked(port, prio) and not (clean and prio in self.lossless[port]):
             return prio
         self.paused_draws += 1
-        return self.rng.choice([other for other in range(8) if not self.env.paused(port, other)])
+        return self.rng.choice([other for other in range(8) if not self.blocked(port, other) and
+                                not (clean and other in self.lossless[port])])
 
-    def roce(self, port, qpn, ect=False, **extra):
+    def roce(self, port, qpn, ect=False, failing=False, **extra):
         """A RoCEv2 frame whose outer PCP, or DSCP on a port that trusts it, picks its received priority."""
         rng = self.rng
         if self.primer is not None:
@@ -173,7 +203,7 @@ class Sources:
             draw = rng.random()
             prio = self.heavy[port][0 if draw < 0.7 * self.heavy_share else 1] if draw < self.heavy_share else \
                 rng.randrange(8)
-            prio = self.unpaused(port, prio)
+            prio = self.unblocked(port, prio, failing)
         trust = self.trust_dscp[port]
         tags = self.tags(least=0 if trust or prio == 0 else 1)
         dscp = 8 * prio + rng.randrange(8) if trust else rng.randrange(64)
@@ -208,6 +238,17 @@ class Sources:
         self.victim = record
         return record
 
+    def drop_mode_frame(self, port):
+        prio = self.drop_mode_prios[port].pop()
+        self.psn += 1
+        tags = () if self.trust_dscp[port] else ((packets.TPID_CTAG, prio, 200 + prio),)
+        frame = packets.roce_sized(QPNS_PLAIN[0], self.rng.randint(60, 1500), psn=self.psn, tags=tags,
+                                   dscp=8 * prio)
+        record = wire_record(packets.with_fcs(frame), port)
+        record.kind = "drop mode"
+        self.drop_mode_records.append(record)
+        return record
+
     def draw(self, port):
         rng = self.rng
         if any(queue // 8 == port for queue in self.victim_queues):
@@ -222,11 +263,11 @@ class Sources:
         elif kind == "roce_override":
             frame = self.roce(port, rng.choice(QPNS_OVERRIDE)[0], ect=True)
         elif kind == "unknown_qp":
-            frame = self.roce(port, UNKNOWN_QPN)
+            frame = self.roce(port, UNKNOWN_QPN, failing=True)
         elif kind == "bad_icrc":
-            frame = self.roce(port, rng.choice(QPNS_PLAIN), bad_icrc=True)
+            frame = self.roce(port, rng.choice(QPNS_PLAIN), failing=True, bad_icrc=True)
         elif kind == "fcs":
-            frame = self.roce(port, rng.choice(QPNS_PLAIN))
+            frame = self.roce(port, rng.choice(QPNS_PLAIN), failing=True)
             fcs_error = True
         elif kind == "udp":
             tags = self.tags(port=port)
@@ -329,7 +370,8 @@ class TelemEnv(PortsEnv):
 
 
 class RandomTelem:
-    """One seeded run: phases of mixed traffic, host stalls that fill the queues, and quiet drains."""
+    """One seeded run: phases of mixed traffic, host stalls that fill the queues, and quiet drains, with a reset
+    in mid-traffic and, in fill phases, an uncorrectable error and the storm watchdog."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -355,6 +397,8 @@ class RandomTelem:
         self.writes_held = False
         self.ecc_due = False
         self.ecc_injected = 0
+        self.storm_due = True
+        self.storms = 0
         env.received_listeners.append(self._received)
         env.host.set_pause_generator(self._host_ready(random.Random(self.seed + 2)))
 
@@ -546,6 +590,7 @@ class RandomTelem:
         self.sources.primer = None
         if self.output_full():
             self.exact_queues = self.empty_queues()
+            self.sources.lossless_clean = True
             if self.ecc_due:
                 self.sources.victim_queues = {queue for queue in self.exact_queues
                                               if queue % 8 not in self.sources.lossless[queue // 8]}
@@ -554,10 +599,50 @@ class RandomTelem:
         # every frame is decided before the host reads again
         await self.wait_quiet_mac()
         await ClockCycles(clk, self.append_cycles)
-        self.exact_queues = set()
+        exact, self.exact_queues = self.exact_queues, set()
+        self.sources.lossless_clean = False
         self.sources.victim_queues = set()
         if self.sources.victim is not None:
             self.inject_error()
+
+        # The block's XOFF set is known only when every queue the model holds in XOFF had an exact depth,
+        # because the block's occupancy of any other queue is at most the model's.
+        xoff = {queue for queue, counts in enumerate(env.model.queues) if counts.xoff}
+        if self.storm_due and xoff and xoff <= exact:
+            await self.storm(xoff)
+
+    async def storm(self, queues):
+        """The storm watchdog put on with the host stalled, so that the queues in XOFF enter drop mode, and a few
+        frames of each dropped."""
+        env = self.env
+        clk = self.dut.clk
+        counter = regs.global_stat("STORM")
+        before = await env.read64(counter)
+        await env.write(regs.WATCHDOG_TIME, STORM_US)
+        for _ in range(4 * STORM_US):
+            await ClockCycles(clk, CYCLES_PER_US)
+            if await env.read64(counter) - before >= len(queues):
+                break
+        await env.write(regs.WATCHDOG_TIME, 0)
+        storms = await env.read64(counter) - before
+        env.log.info("storm watchdog: %d of the queues %s in XOFF put in drop mode", storms, sorted(queues))
+        if storms != len(queues):
+            env.error(f"STORM counts {storms} with {len(queues)} queues in XOFF for {4 * STORM_US} us")
+        for queue in sorted(queues):
+            env.model.storm(queue // 8, queue % 8)
+            self.sources.stormed.add(queue)
+            self.sources.drop_mode_prios[queue // 8] += [queue % 8] * DROP_MODE_FRAMES
+        self.storm_due = False
+        self.storms += storms
+
+        sent = len(self.sources.drop_mode_records)
+        while any(self.sources.drop_mode_prios) or env.driver.busy():
+            await RisingEdge(clk)
+        await ClockCycles(clk, self.append_cycles)
+        for record in self.sources.drop_mode_records[sent:]:
+            reason = record.outcome.reason if record.outcome is not None else None
+            if reason != "DROPMODE":
+                env.error(f"a frame of port {record.port} sent in drop mode has the model's outcome {reason}")
 
     async def quiet(self):
         """The MAC stops with the host stalled, then the host drains the buffer. Once the last frame is decided
@@ -617,15 +702,17 @@ class RandomTelem:
     async def phases(self):
         env = self.env
         rng = self.rng
-        while env.edge_index() < self.stop or self.ecc_due:
+        late_fills = 0
+        while env.edge_index() < self.stop or (self.ecc_due and late_fills < LATE_FILLS):
             if not self.resets and env.edge_index() >= self.reset_at:
                 await self.reset_in_traffic()
                 continue
             phase = rng.choices([name for name, _ in PHASES], [weight for _, weight in PHASES])[0]
             if env.edge_index() >= self.stop:
                 phase = "fill"
+                late_fills += 1
             self.phase_counts[phase] += 1
-            self.sources.new_phase(0.85 if phase == "fill" else 0.6)
+            self.sources.new_phase(0.85 if phase == "fill" else 0.6, 0.5 if phase == "fill" else 0.0)
             if phase == "quiet":
                 self.phase = "quiet"
                 await self.quiet()
@@ -688,8 +775,12 @@ class RandomTelem:
             "uncorrectable errors": self.ecc_injected,
             "stamped with bit 95": sum(1 for stamp in stamps if stamp.meta.ecc),
             "resets": self.resets,
+            "storms": self.storms,
+            "frames dropped in drop mode": sum(1 for record in self.sources.drop_mode_records
+                                               if record.outcome is not None and
+                                               record.outcome.reason == "DROPMODE"),
             "PFC frames": env.pfc_frames_seen,
-            "draws moved off a paused priority": self.sources.paused_draws,
+            "draws moved to another priority": self.sources.paused_draws,
             "phases": self.phase_counts,
             "frames by kind": dict(sorted(self.sources.kinds.items())),
         }
@@ -720,6 +811,7 @@ class RandomTelem:
 
 @cocotb.test()
 async def telem_random(dut):
-    """Random frames of every kind on every port, host stalls and TELEM writes, every trailer checked."""
+    """Random frames of every kind on every port, lossless priorities paused by the partner, ECN marks, host
+    stalls, TELEM writes, a reset, an uncorrectable error and a storm, every trailer checked."""
     test = RandomTelem(dut)
-    await watchdog(test.run(), CYCLES[test.num_ports] + 150000)
+    await watchdog(test.run(), CYCLES[test.num_ports] + 200000)
