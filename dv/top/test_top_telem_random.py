@@ -796,6 +796,11 @@ class RandomTelem:
         writes = cocotb.start_soon(self.write_enables())
         await self.phases()
         await writes
+
+        # the partner keeps to its pauses and the headroom follows the sizing rule, so no lossless frame is lost
+        status = await env.read(regs.INT_STATUS)
+        if status >> regs.INT_LOSSLESS_DROP & 1 or env.model.int_status >> regs.INT_LOSSLESS_DROP & 1:
+            env.error(f"lossless drop cause set: INT_STATUS 0x{status:02x}, model 0x{env.model.int_status:02x}")
         try:
             await env.finish_ports(qpns=QPNS_PLAIN + tuple(qpn for qpn, _ in QPNS_OVERRIDE), expect_pfc=True)
         finally:
@@ -805,7 +810,7 @@ class RandomTelem:
                      "ENQ exact by the release points above 0", "marked by the block", "stamped with bit 95",
                      "resets", "PFC frames"):
             if not figures[name]:
-                env.error(f"the run gave no packet of the kind '{name}'")
+                env.error(f"'{name}' is 0 in this run")
         env.check()
 
 
