@@ -808,7 +808,7 @@ class RandomTelem:
             env.log.info("stimulus: %s", figures)
         for name in ("stamped", "plain", "either by the enable rule", "ENQ exact above 0", "DEQ exact above 0",
                      "ENQ exact by the release points above 0", "marked by the block", "stamped with bit 95",
-                     "resets", "PFC frames"):
+                     "resets", "storms", "PFC frames"):
             if not figures[name]:
                 env.error(f"'{name}' is 0 in this run")
         env.check()
