@@ -75,55 +75,59 @@ the asynchronous resets, whose tree is built in layout.
 Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                         (ps)      (ps)       WNS (ps)  TNS (ps)
 =====  =======  =========  ===========  ========  =========  ========  ========
-KP1    192,773  61,643     611,650      194       840        223       0
-KP4    308,279  94,346     648,256      37        805        157       0
+KP1    197,193  62,217     612,174      170       849        -7        -7
+KP4    316,343  96,171     649,634      61        780        173       0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
 Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL with
-the bank access stage, the own-address flag and queue-depth telemetry, the RTL
-that the layouts, the equivalence checks and the clock-gate tables were taken
-from. Each build has 168 ``fakeram7_2048x39`` macros (eight more than before
-telemetry, one more descriptor tile in each bank) and 66 (KP1) or 140 (KP4)
+READ response carving (commit 971c44d), the RTL that the layouts, the
+equivalence checks and the clock-gate tables were taken from. Each build has
+168 ``fakeram7_2048x39`` macros, as before carving, because the carved bit
+fits the descriptor's fourth tile, and 66 (KP1) or 140 (KP4)
 ``fakeregfile_64x64`` macros, and these take most of the area. The admission
-pipeline built alone was not synthesized again on this RTL. Both builds meet
-the clock by both figures. Only the routed layout (Layout, Results) decides
-sign-off timing.
+pipeline built alone (``make synth-admission_kp1`` and ``make
+synth-admission_kp4``) meets the clock with 246 ps and 270 ps by the estimate.
+KP4 meets the clock by both figures. KP1 meets it by the estimate, which is
+what synthesis builds to, and misses it by 7 ps on one endpoint by the
+fan-out figure, so ``make synth`` reports KP1 as not met (Units). Only the
+routed layout (Layout, Results) decides sign-off timing.
 
 =====  ==========  =======  ===========================================
 Build  Figure      Slack    Worst path
                    (ps)
 =====  ==========  =======  ===========================================
-KP1    Estimate    194      ``u_buf.u_sleep.bf_sleep_q[6]`` to a free
+KP1    Estimate    170      the charge of the header in stage 2,
+                            ``u_admission.u_qpctx.qc_he_s2[71]``, to the
+                            shared total,
+                            ``u_admission.u_admit.u_decide.ad_shared_total[14]``
+KP1    Fan-out     -7       ``u_buf.u_sleep.bf_sleep_q[0]`` to a free
                             list's room flag,
-                            ``u_link.g_bank[5].u_free.room_q``
-KP1    Fan-out     223      ``u_admission.u_ecn.ec_q_slope_s2[2]`` to the
-                            ECN queue judgement,
-                            ``u_admission.u_ecn.ec_q_base_s3[30]``
-KP4    Estimate    37       ``u_buf.u_sleep.bf_sleep_q[5]`` to a PFC
-                            request, ``u_pfc.g_port[3].u_port.req_q``
-KP4    Fan-out     157      ``u_admission.u_marks.rd_ptr_q[0]`` to the
-                            held count, ``u_link.held_q[12]``
+                            ``u_link.g_bank[7].u_free.room_q``
+KP4    Estimate    61       ``u_buf.u_sleep.bf_sleep_q[2]`` to a link
+                            memory's write buffer,
+                            ``u_link.g_bank[0].u_lram.buf_row_q[2][4]``
+KP4    Fan-out     173      ``u_admission.u_marks.rd_ptr_q[2]`` to the
+                            held count, ``u_link.held_q[14]``
 =====  ==========  =======  ===========================================
 
 By the fan-out figure the worst slack of each unit is as follows
 (``make synth-kp1``, ``make synth-kp4``). The dequeue depth stage of
-telemetry is ``u_sched_depth``.
+telemetry is ``u_sched.u_depth`` and counts under ``u_sched``.
 
 ==============  ==========  ==========
 Unit            KP1 (ps)    KP4 (ps)
 ==============  ==========  ==========
-u_admission     223         235
-u_link          308         157
-u_ingress       696         554
-u_csr_pm        781         836
-u_icrc          807         578
-u_sched         822         570
-u_buf           942         1,119
-u_pfc           1,062       415
-u_parser        1,210       952
-u_pfc_rx        1,535       1,534
-u_sched_depth   1,702       1,675
-ports           1,970       1,911
+u_link          -7          173
+u_admission     239         236
+u_csr_pm        799         309
+u_pfc           963         434
+u_icrc          948         596
+u_ingress       795         617
+u_sched         865         841
+u_parser        982         972
+u_buf           840         1,185
+u_pfc_rx        1,520       1,517
+ports           1,966       1,909
 ==============  ==========  ==========
 
 The sleep state of a bank reaches the free lists through the RAM wrapper's
@@ -146,21 +150,25 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_link         0 of 16,921      158       0 of 32,740      167
-u_admission    0 of 8,651       221       0 of 12,427      241
-u_pfc          0 of 461         1,045     0 of 1,834       633
-u_icrc         0 of 2,714       731       0 of 3,933       682
-u_ingress      0 of 3,970       636       0 of 11,259      659
-u_csr_pm       0 of 12,678      782       0 of 33,389      609
-u_parser       0 of 1,261       1,139     0 of 2,026       1,022
-u_sched        0 of 12,332      730       0 of 12,406      697
-u_buf          0 of 21,548      989       0 of 21,592      1,177
-u_pfc_rx       0 of 648         1,553     0 of 2,592       1,540
-Output ports   0 of 938         1,985     0 of 1,318       1,920
+u_link         1 of 18,594      -7        0 of 36,273      173
+u_admission    0 of 9,281       239       0 of 14,368      236
+u_pfc          0 of 461         963       0 of 1,834       434
+u_icrc         0 of 2,714       948       0 of 3,933       596
+u_ingress      0 of 3,970       795       0 of 11,259      617
+u_csr_pm       0 of 13,001      799       0 of 34,678      309
+u_parser       0 of 1,263       982       0 of 2,028       972
+u_sched        0 of 12,522      865       0 of 12,598      841
+u_buf          0 of 22,440      840       0 of 22,486      1,185
+u_pfc_rx       0 of 648         1,520     0 of 2,592       1,517
+Output ports   0 of 939         1,966     0 of 1,319       1,909
 =============  ===============  ========  ===============  ========
 
-No endpoint fails. The ten worst paths of each unit, with every cell, are in
-``build/synth/<run>/units/``.
+One KP1 endpoint fails by this figure, the room flag of bank 7's free list,
+reached from a bank's sleep register through the RAM wrapper's awake flag. The
+path and its RTL did not change with carving, and the same path measured
+between -161 ps and 350 ps over earlier runs (Results). It is listed as a
+known issue, and the layout decides it. The ten worst paths of each unit, with
+every cell, are in ``build/synth/<run>/units/``.
 
 Timing structure
 ================
@@ -335,13 +343,35 @@ stage 1, so the decision does not feed the pause state.
 
 The enqueue depth of a decision (Interface specification, Queue-depth
 telemetry) is the depth that the queue judgement of ECN marking reads in stage
-2, with the charge of the operation ahead forwarded. ``kp_admission``
-saturates it to 14 bits and carries it through stages 3 and 4 in registers of
-its own, whose gates open with the header valid of the stage before, as those
-of ``kp_ecn`` do, and puts it into the decision record beside the ECN unit's
-register. The checker asserts that every decision carries the saturated
-occupancy of its queue in the cycle its header was in stage 2. The cap keeps
-every queue at 16,128 cells or fewer, so the saturation is never reached.
+2, with the charge of the operation ahead forwarded. ``kp_ecn`` saturates it
+to 14 bits and carries it, with the carved bit, in its own stage registers,
+which the decision record is formed from. The checker asserts that every
+decision carries the saturated occupancy of its queue in the cycle its header
+was in stage 2. The cap keeps every queue at 16,128 cells or fewer, so the
+saturation is never reached.
+
+The carve check (Interface specification, READ response carve) sits in stage
+2 beside the shared check. ``CARVE`` of the header's port is selected in stage
+1 and registered, as the headroom is, so it follows the commit rule. The check
+is one add of the port's carve count and the charge and one compare, formed
+for both candidates of the count (the registered value and the one forwarded
+from a carved decision of the same port in the cycle before), and the forward
+select comes last. Its hit enters the decision after the cap and before the QP
+limit, and it takes no part in the early copy of the shared total except as a
+term that clears it. A decision is reported as two charges, one to the pools
+and one to the carve. Every forward of the floor, shared, headroom and
+occupancy counts and the enqueue report to the PFC unit take the pool charge
+only, and the carve counts take the carve charge only (Design review, C4).
+
+Each queue keeps two occupancy counters side by side: ``ad_pp_occ``, the
+floor, shared and headroom cells that PFC reads, and ``ad_pp_occ_all``, which
+also counts the carve and which ECN, the enqueue depth and the dequeue depth
+read (Design review, C6). Releases carry the carved bit of their packet
+(``lk_rel0_carve``, ``lk_rel1_carve``). A carved release takes its cells from
+``carve_used`` and the whole occupancy only, and a release without it is split
+headroom, shared, floor as before. A carved decision clears the QP charge bit
+of the decision record, so the QP context is not charged and a failed carved
+frame sends no uncharge.
 
 Releases are registered on entry and applied in the next cycle, so a release
 that reaches ``kp_admit`` in cycle t is counted in ``ad_pp_occ`` from
@@ -360,14 +390,14 @@ Telemetry trailer
 =================
 
 The dequeue depth (Interface specification, Queue-depth telemetry) is formed
-by ``kp_sched_depth``, which the top places beside the scheduler. A read that
+by ``kp_sched_depth``, which ``kp_sched`` holds as ``u_depth``. A read that
 the walker issues can wait in the banks while a write takes its bank, so the
 unit keeps a copy of the request that the banks hold, with its first flag and
 the packet's stored cells, ``(F + 67) >> 6``. The cycle in which the banks
 perform a first cell read (``bf_rd_fire``) is called R below. Stage 1
 registers the accounting queue from the release tag (port and received
 priority) and the ``TELEM.EN`` bit of the port. Stage 2 selects that queue's
-count from ``ad_pp_occ`` by the registered index in cycle R + 1, which is the
+count from ``ad_pp_occ_all`` by the registered index in cycle R + 1, which is the
 count with every earlier read released and the packet's own first read not
 yet released (Admission pipeline). The scheduler's one-hot pick takes no part
 in it. Stage 3 subtracts the stored cells, floors the result at 0 and
@@ -437,7 +467,7 @@ Memory          Unit              Word                                  Tiles
 ==============  ================  ====================================  =====
 Free list       ``kp_link_free``  12 bits, a row and parity             1
 Links           ``kp_link_lram``  15 bits, a cell and parity            1
-Descriptors     ``kp_link_dram``  124 bits, as below                    4
+Descriptors     ``kp_link_dram``  125 bits, as below                    4
 ==============  ================  ====================================  =====
 
 A queue keeps the descriptor of its tail packet in registers. When a packet
@@ -452,16 +482,19 @@ Bits       Descriptor word field
 89:88      IP version
 94:90      L3 offset
 108:95     enqueue depth
-122:109    head cell of the next packet of the queue
-123        parity
+109        carved
+123:110    head cell of the next packet of the queue
+124        parity
 =========  =====================================================
 
 The enqueue depth took the word from 110 bits in three tiles to 124 bits in
-four. The netlist of ``make synth-kp1`` with the enqueue depth holds four
-tiles in each descriptor bank and 168 ``fakeram7_2048x39`` macros in all,
-eight more than before. Both builds have eight banks, so KP4 gains the same
-eight, but its netlist was not built. The figures of Results, Clock gating and
-Layout were taken before the change.
+four, and the carved bit to 125 bits in the same four tiles (156 bits, of
+which 31 are written as zero). The fields of the descriptor are defined once,
+as ``KP_PD_*`` in ``kp_records.vh``. The host metadata in a carved packet's
+descriptor holds a charged cell count of 0, written at commit, and the
+surplus, the uncharge and the walker take the true counts from the pending
+packet, never from that field. Each build holds 168 ``fakeram7_2048x39``
+macros, four in each descriptor bank (``make synth-kp1``, ``make synth-kp4``).
 
 Clock gating
 ============
@@ -479,21 +512,23 @@ the clock-enable monitor of the testbench reads, one file a build
 =====  =====  ===========  ===================  ==========
 Build  Gates  Gated bits   Free-running bits    Free share
 =====  =====  ===========  ===================  ==========
-KP1    394    53,094       6,091                10.3%
-KP4    997    84,835       5,321                5.9%
+KP1    432    56,251       5,966                9.6%
+KP4    1,059  91,227       4,944                5.1%
 =====  =====  ===========  ===================  ==========
 
 The figures were read by ``dv/checkers/cg_table.py``, the script of ``make
 cg-tables``, from the netlists of ``make synth-kp1`` and ``make synth-kp4`` on
-the RTL with PFC reception. The control frame decoder holds the class-enable
+the RTL with READ response carving (commit 971c44d). The control frame decoder holds the class-enable
 byte and the eight pause times of each port behind gates that open only on
 the beat that carries them, the pause timers and the stuck watch of each port
 sit behind two gates that open while a timer runs, a frame arrives or a watch
 runs, and the stuck status of each port behind a gate of its own. The holding registers of the RAM wrappers are clocked only in the
 cycle after a read. The FIFOs (``kp_fifo`` and the elastic write FIFO
 ``kp_buf_fifo``) keep their entries in ``kp_entry_store``, which clocks each
-entry only in the cycle it is written. Most of the remaining free-running bits
-are pointers, counters and valid flags.
+entry only in the cycle it is written, and ``kp_fifo`` clocks its pointers,
+count and flags through a gate that opens on a push or a pop. Most of the
+remaining free-running bits are pointers, counters and valid flags of other
+units.
 
 The test enable of every gate is the top input ``scan_en``, which every unit
 that holds a gate passes down, so a scan shift clocks every register. The
