@@ -960,50 +960,57 @@ Results
 -------
 
 Both builds were laid out whole with ``make pnr-kp1`` and ``make pnr-kp4``
-from the netlists of the synthesis table above (the RTL with the bank access
-stage, the own-address flag and queue-depth telemetry, commit f630e8a), with
-``NUM_CORES`` at 4, both at once on an 8-core machine that tests also used.
-The figures come from ``syn/pnr_check.py`` over the flow's final reports,
-with propagated clocks and extracted parasitics.
+from the netlists of the synthesis table above (the RTL with READ response
+carving, commit 971c44d), with ``NUM_CORES`` at 3, both at once on an 8-core
+machine that tests also used. The figures come from ``syn/pnr_check.py`` over
+the flow's final reports, with propagated clocks and extracted parasitics.
 
 ==========================  ====================  ====================
 Figure                      KP1                   KP4
 ==========================  ====================  ====================
-Standard cells, macros      287,496, 234          424,457, 308
-Die (um)                    1,115.3 square        1,148.1 square
-Signal nets left unrouted   0 of 308,535          0 of 460,518
+Standard cells, macros      302,346, 234          426,259, 308
+Die (um)                    1,115.8 square        1,149.3 square
+Signal nets left unrouted   0 of 323,826          0 of 463,520
 Router DRC violations       0                     0
-Setup WNS, slow corner      613.06 ps             519.68 ps
-Hold WNS, slow corner       51.80 ps              44.12 ps
-Setup WNS, fast corner      1,613.51 ps           1,545.02 ps
-Hold WNS, fast corner       24.79 ps              15.19 ps
-Worst setup path, slow      a descriptor          a headroom count to
-corner                      memory's write        the shared total in
-                            buffer count to its   the decision stage,
-                            macro, in             in ``u_admit``
-                            ``u_link``
-Worst hold path, fast       the enqueue depth     a cell of a port's
-corner                      stages, in            accumulator to its
-                            ``u_admission``       cell queue macro, in
+Setup WNS, slow corner      396.39 ps             475.76 ps
+Hold WNS, slow corner       48.02 ps              50.31 ps
+Setup WNS, fast corner      1,143.37 ps           1,682.67 ps
+Hold WNS, fast corner       23.19 ps              18.85 ps
+Worst setup path, slow      a descriptor          a descriptor
+corner                      memory's write        memory's write
+                            buffer count to its   buffer count to its
+                            macro, in             macro, in
+                            ``u_link``            ``u_link``
+Worst hold path, fast       the dequeue depth     a cell of a port's
+corner                      stage's enable, in    accumulator to its
+                            ``u_sched.u_depth``   cell queue macro, in
                                                   ``u_ingress``
 Ports without a delay       none but ``clk``      none but ``clk``
 Unconstrained endpoints     none but the first    none but the first
                             register of the       register of the
                             ``qreqn``             ``qreqn``
                             synchronizer          synchronizer
-Wall time of the flow       49 min                53 min
+Wall time of the flow       25 min                23 min
 Verdict                     passes                passes
 ==========================  ====================  ====================
 
 Both layouts pass at their first attempt: every net routed, no router DRC
 violation, and no negative setup or hold slack at either corner, with
-recovery and removal timed. The path from a bank's awake flag through the
-write bank choice to the address pins of a data bank macro, which the KP4
-layout of release 1.1 met by 1.91 ps and only after the setup repair on the
-routed wires, now ends at the bank access stage (Bank access stage) and is
-not among the worst paths of either layout. The flow ran about three times
-as long as the layouts of release 1.1 because the machine was loaded by other
-work. The layouts of release 1.1 are described below.
+recovery and removal timed. The KP1 endpoint that the fan-out figure of
+synthesis left 7 ps short (Results, Units) is not among the worst paths of
+the layout, and neither is the carve check in the decision stage. The worst
+path of each unit is given for synthesis only (Units); the layouts report the
+worst path of the whole design at each corner. Each build holds 234 (KP1) or
+308 (KP4) macros, as in release 1.2.
+
+Release 1.2 layouts
+^^^^^^^^^^^^^^^^^^^
+
+The layouts of the RTL with the bank access stage, the own-address flag and
+queue-depth telemetry (commit f630e8a) passed at their first attempt with KP1
+setup 613.06 ps and hold 51.80 ps at the slow corner (1,613.51 ps and 24.79 ps
+fast), and KP4 setup 519.68 ps and hold 44.12 ps (1,545.02 ps and 15.19 ps
+fast). Their flows took 49 and 53 minutes on a machine loaded by other work.
 
 Release 1.1 layouts
 ^^^^^^^^^^^^^^^^^^^
