@@ -340,3 +340,18 @@ top_kp4_telem_random.SOURCES := rtl/kp4.f
 top_kp4_telem_random.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_telem_random.MODULE := test_top_telem_random
 top_kp4_telem_random.SEED := 23
+
+# seeded random READ responses among every other frame kind with host stalls, a parked scheduling priority and
+# CARVE commits in mid-traffic, the carve and pool counts read at quiet points, on both builds, on Verilator only
+# because the MAC driver steps every cycle in Python
+TESTS += top_carve_random top_kp4_carve_random
+top_carve_random.TOP := kp_top
+top_carve_random.SOURCES := rtl/kp1.f
+top_carve_random.PARAMS := NUM_PORTS=1 MAC_W=512
+top_carve_random.MODULE := test_top_carve_random
+top_carve_random.SEED := 31
+top_kp4_carve_random.TOP := kp_top
+top_kp4_carve_random.SOURCES := rtl/kp4.f
+top_kp4_carve_random.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_carve_random.MODULE := test_top_carve_random
+top_kp4_carve_random.SEED := 31
