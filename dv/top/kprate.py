@@ -32,6 +32,10 @@ KINDS = (
     ("udp", 0, 0), ("raw", 0, 0),
 )
 
+# RC RDMA READ response First, Middle, Last and Only, which a port with CARVE set carves
+READ_OPCODES = (0x0D, 0x0E, 0x0F, 0x10)
+CARVE_KINDS = KINDS + (("read", 4, 0), ("read", 6, 1), ("read", 4, 2), ("read", 6, 0))
+
 CTAG = packets.TPID_CTAG
 STAG = packets.TPID_STAG
 UDP_SHAPES = ((4, 0), (6, 0), (4, 1), (6, 1), (4, 2), (6, 2))
@@ -46,7 +50,7 @@ def tag_list(count, rng):
 def kind_minimum(kind):
     """Shortest wire length of a kind, FCS included."""
     name, ipv, ntags = kind
-    if name == "roce":
+    if name in ("roce", "read"):
         tags = [(CTAG, 0, 1)] * ntags
         return max(len(packets.roce(QPNS[0], ipv=ipv, tags=tags)) + 4, 64)
     if name == "udp":
@@ -71,6 +75,13 @@ def roce_template(qpn, length, ipv, tags):
     return packets.roce_sized(qpn, length, ipv=ipv, tags=tags)
 
 
+@lru_cache(maxsize=4096)
+def read_template(qpn, length, ipv, tags, opcode):
+    base = len(packets.roce(qpn, opcode=opcode, ipv=ipv, tags=tags))
+    payload = bytes(i & 0xFF for i in range(max(length - base, 0)))
+    return packets.roce(qpn, opcode=opcode, payload=payload, ipv=ipv, tags=tags, pad_to=length)
+
+
 def build_frame(kind, wire_len, index, rng):
     """Frame of one kind with its FCS, wire_len long or the kind's minimum; index makes it unique."""
     name, ipv, ntags = kind
@@ -80,6 +91,11 @@ def build_frame(kind, wire_len, index, rng):
         qpn = QPNS[index % len(QPNS)]
         tags = tag_list(ntags, rng)
         frame = packets.with_psn(roce_template(qpn, length, ipv, tags), 14 + 4 * ntags, index)
+    elif name == "read":
+        qpn = QPNS[index % len(QPNS)]
+        tags = tag_list(ntags, rng)
+        opcode = READ_OPCODES[index % len(READ_OPCODES)]
+        frame = packets.with_psn(read_template(qpn, length, ipv, tags, opcode), 14 + 4 * ntags, index)
     elif name == "udp":
         ipv, ntags = udp_shape(index, length + 4)
         tags = tag_list(ntags, rng)
@@ -96,7 +112,7 @@ def build_frame(kind, wire_len, index, rng):
     return packets.with_fcs(frame)
 
 
-def sweep_plan(num_ports, seed, per_length=4):
+def sweep_plan(num_ports, seed, per_length=4, kinds=KINDS):
     """Per port, the sweep pairs of length and kind, shuffled, between the guards.
 
     Each length is sent per_length times. The kinds rotate so that every kind meets every residue modulo 64.
@@ -105,7 +121,7 @@ def sweep_plan(num_ports, seed, per_length=4):
     plans = [[] for _ in range(num_ports)]
     for position, length in enumerate(SWEEP_LENGTHS):
         for copy in range(per_length):
-            kind = KINDS[(position + position // 64 + 2 * copy) % len(KINDS)]
+            kind = kinds[(position + position // 64 + 2 * copy) % len(kinds)]
             plans[copy % num_ports].append((length, kind))
     for plan in plans:
         rng.shuffle(plan)
@@ -165,6 +181,7 @@ class RateEnv(DrivenEnv):
         self.frame_bytes = 0
         self.beats = 0
         self.plain_beats = 0
+        self.peak_carve = [0] * num_ports
 
     # scoreboard
     def _host_packet(self, frame):
@@ -193,6 +210,9 @@ class RateEnv(DrivenEnv):
 
     def _model_receive(self, record):
         super()._model_receive(record)
+        used = getattr(self.model, "carve_port_used", None)
+        if used is not None:
+            self.peak_carve[record.port] = max(self.peak_carve[record.port], used[record.port])
         backlog = self.pending()
         if backlog > self.max_backlog:
             self.max_backlog = backlog
@@ -213,7 +233,7 @@ class RateEnv(DrivenEnv):
     def offered(self):
         return [record for feed in self.feeds for record in feed.records]
 
-    async def bring_up_rate(self, shared_pool=14000, floor=32, alpha=3, telem=False):
+    async def bring_up_rate(self, shared_pool=14000, floor=32, alpha=3, telem=False, carve=0):
         await self.reset()
         await self.wait_init()
         await self.write(regs.SHARED_POOL, shared_pool)
@@ -221,6 +241,8 @@ class RateEnv(DrivenEnv):
             for prio in range(8):
                 await self.write(regs.queue_reg(port, prio, regs.Q_ALPHA), alpha)
                 await self.write(regs.queue_reg(port, prio, regs.Q_FLOOR), floor)
+            if carve:
+                await self.write(regs.port_reg(port, regs.P_CARVE), carve)
         await self.write(regs.COMMIT, 1)
         for qpn in QPNS:
             await self.qp_install(qpn)
@@ -466,15 +488,19 @@ class HeldCredits:
             self.worst = self.edges - last
 
 
-async def run_rate(dut, title, plans, num_ports, mac_w, wire_rate, seed, strict, max_cycles, telem=False):
-    """With telem, TELEM.EN is set on every port before the traffic, and every packet must carry a trailer."""
+async def run_rate(dut, title, plans, num_ports, mac_w, wire_rate, seed, strict, max_cycles, telem=False, carve=0,
+                   shared_pool=14000):
+    """With telem, TELEM.EN is set on every port before the traffic, and every packet must carry a trailer. With
+    carve, CARVE of every port is set to it, and the READ responses of the plans must all fit it."""
     env = RateEnv(dut, seed, num_ports, mac_w, wire_rate)
 
     async def body():
-        await env.bring_up_rate(telem=telem)
+        await env.bring_up_rate(telem=telem, carve=carve, shared_pool=shared_pool)
         env.load(plans, seed)
         figures = await env.finish_rate(strict)
         env.report(title, figures)
+        if carve:
+            check_carve_rate(env, title, carve)
         if telem:
             env.log.info("%s: %d of %d packets stamped, %d host beats, %d without the trailers", title,
                          figures["stamped"], figures["delivered"], figures["host_beats"], figures["plain_beats"])
@@ -486,6 +512,20 @@ async def run_rate(dut, title, plans, num_ports, mac_w, wire_rate, seed, strict,
         env.check()
 
     await watchdog(body(), max_cycles)
+
+
+def check_carve_rate(env, title, carve):
+    """Every READ response carved. The block's carve use never exceeds the model's, which releases a packet's cells
+    only once the host has it, so a carve check that the model passes cannot fail in the block."""
+    stats = env.model.port_stats
+    admitted = [stats[port]["CARVE_ADMIT"] for port in range(env.num_ports)]
+    missed = [stats[port]["CARVE_MISS"] for port in range(env.num_ports)]
+    reads = sum(1 for record in env.offered() if record.outcome is not None and record.outcome.meta is not None and
+                record.outcome.meta.opcode in READ_OPCODES)
+    env.log.info("%s: CARVE %d a port, %d READ responses, CARVE_ADMIT by port %s, CARVE_MISS by port %s, largest "
+                 "carve use %s cells", title, carve, reads, admitted, missed, env.peak_carve)
+    if not sum(admitted) or sum(admitted) != reads:
+        env.error(f"{sum(admitted)} of {reads} READ responses carved")
 
 
 # burst tolerance runs: one KP4 port at a beat every cycle, the other three at 25 Gb/s with 65-byte frames

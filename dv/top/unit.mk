@@ -355,3 +355,14 @@ top_kp4_carve_random.SOURCES := rtl/kp4.f
 top_kp4_carve_random.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_carve_random.MODULE := test_top_carve_random
 top_kp4_carve_random.SEED := 31
+
+# the length sweeps with READ responses among the kinds and CARVE set on every port, on Verilator only
+TESTS += top_rate_sweep_carve top_kp4_rate_sweep_carve
+top_rate_sweep_carve.TOP := kp_top
+top_rate_sweep_carve.SOURCES := rtl/kp1.f
+top_rate_sweep_carve.PARAMS := NUM_PORTS=1 MAC_W=512
+top_rate_sweep_carve.MODULE := test_top_rate_sweep_carve
+top_kp4_rate_sweep_carve.TOP := kp_top
+top_kp4_rate_sweep_carve.SOURCES := rtl/kp4.f
+top_kp4_rate_sweep_carve.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_rate_sweep_carve.MODULE := test_top_kp4_rate_sweep_carve
