@@ -182,6 +182,7 @@ class PartnerEnv(DrivenEnv):
         self.queue_records = {qid: deque() for qid in range(8 * num_ports)}
         self.last_xon = {}
         self.toggles = []
+        self.peak_carve = [0] * num_ports
 
     def _grant_delay(self, port):
         if self.rng.random() < 0.9:
@@ -238,6 +239,9 @@ class PartnerEnv(DrivenEnv):
         self.model.last_charge = None
         before = [dict(stats) for stats in self.model.drop_stats]
         super()._model_receive(record)
+        used = getattr(self.model, "carve_port_used", None)
+        if used is not None:
+            self.peak_carve[record.port] = max(self.peak_carve[record.port], used[record.port])
 
         # the model charges at the first beat, the block once the header cells have left the cell queue
         record.charge = self.model.last_charge
@@ -716,14 +720,28 @@ QPNS = (QP_PLAIN, QP_OVERRIDE, QP_FOUR)
 OVERRIDE_PRIO = 5
 
 
-class Traffic:
-    """Frames for the partners: RoCEv2 on the lossless priorities and UDP on the default priority."""
+# RC RDMA READ response First, Middle, Last and Only
+READ_OPCODES = (0x0D, 0x0E, 0x0F, 0x10)
 
-    def __init__(self, rng, max_frame):
+
+def read_sized(qpn, length, psn, tags, opcode):
+    """A READ response of length bytes without FCS, or its shortest."""
+    base = len(packets.roce(qpn, psn=psn, opcode=opcode, tags=tags))
+    payload = bytes((psn + i) & 0xFF for i in range(max(length - base, 0)))
+    return packets.roce(qpn, psn=psn, opcode=opcode, payload=payload, tags=tags, pad_to=length)
+
+
+class Traffic:
+    """Frames for the partners: RoCEv2 on the lossless priorities and UDP on the default priority. With a
+    read_share, that share of the RoCEv2 frames are READ responses."""
+
+    def __init__(self, rng, max_frame, read_share=0.0):
         self.rng = rng
         self.max_frame = max_frame
         self.psn = {}
         self.index = 0
+        self.read_share = read_share
+        self.reads = 0
 
     def roce(self, qpn, prio, length=None):
         rng = self.rng
@@ -731,6 +749,9 @@ class Traffic:
             length = rng.choice([rng.randint(64, 300), rng.randint(300, 2000), rng.randint(2000, self.max_frame - 4)])
         psn = self.psn.get(qpn, 0)
         self.psn[qpn] = psn + 1
+        if self.read_share and rng.random() < self.read_share:
+            self.reads += 1
+            return read_sized(qpn, length, psn, [(0x8100, prio, 10 + prio)], rng.choice(READ_OPCODES))
         return packets.roce_sized(qpn, length, psn=psn, tags=[(0x8100, prio, 10 + prio)])
 
     def lossy(self, length=None):
@@ -756,7 +777,7 @@ def mixed_stalls(rng, busy, run, stall):
 
 async def bring_up(env, ports, shared_pool, floor, xoff, xon, alpha, max_frame, headroom, refresh, pause_quanta,
                    quanta=None, strict=0, watchdog_time=0, int_enable=1 << regs.INT_LOSSLESS_DROP, floors=None,
-                   telem=False):
+                   telem=False, carve=0):
     await env.reset()
     await env.wait_init()
     await env.write(regs.SHARED_POOL, shared_pool)
@@ -780,6 +801,8 @@ async def bring_up(env, ports, shared_pool, floor, xoff, xon, alpha, max_frame, 
         await env.write(regs.port_reg(port, regs.P_HEADROOM), headroom if port in ports else 0)
         await env.write(regs.port_reg(port, regs.P_PAUSE_QUANTA), pause_quanta)
         await env.write(regs.port_reg(port, regs.P_REFRESH), refresh)
+        if carve:
+            await env.write(regs.port_reg(port, regs.P_CARVE), carve)
     await env.write(regs.COMMIT, 1)
     await env.qp_install(QP_PLAIN)
     await env.qp_install(QP_OVERRIDE, ovr_en=True, ovr_prio=OVERRIDE_PRIO)
@@ -815,6 +838,22 @@ async def zero_loss(env, traffic, ports, minimum, traffic_cycles, stalls, lossy_
     env.host.pause = False
     await env.pending_partner()
     await env.drain_driven(quiet_cycles=20000)
+
+
+def check_carved(env, traffic, carve, margin):
+    """Every READ response carved, with the model's carve use at least margin cells below CARVE throughout, so
+    that no carve check depended on when the block read a cell out toward the host."""
+    stats = env.model.port_stats
+    admitted = [stats[port]["CARVE_ADMIT"] for port in range(env.num_ports)]
+    missed = [stats[port]["CARVE_MISS"] for port in range(env.num_ports)]
+    env.log.info("CARVE %d a port: %d READ responses made, CARVE_ADMIT by port %s, CARVE_MISS by port %s, largest "
+                 "carve use by port %s", carve, traffic.reads, admitted, missed, env.peak_carve)
+    if not sum(admitted):
+        env.error("no READ response was carved")
+    if sum(missed):
+        env.error(f"READ responses missed the carve: {missed}")
+    if max(env.peak_carve) + margin > carve:
+        env.error(f"the carve use reached {max(env.peak_carve)} of {carve} cells, within {margin} cells of CARVE")
 
 
 def check_stamped(env):

@@ -366,3 +366,14 @@ top_kp4_rate_sweep_carve.TOP := kp_top
 top_kp4_rate_sweep_carve.SOURCES := rtl/kp4.f
 top_kp4_rate_sweep_carve.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_rate_sweep_carve.MODULE := test_top_kp4_rate_sweep_carve
+
+# the zero-loss partner cases with CARVE set and READ responses on the lossless priorities, on Verilator only
+TESTS += top_pfc_partner_carve top_pfc_partner_kp4_carve
+top_pfc_partner_carve.TOP := kp_top
+top_pfc_partner_carve.SOURCES := rtl/kp1.f
+top_pfc_partner_carve.PARAMS := NUM_PORTS=1 MAC_W=512
+top_pfc_partner_carve.MODULE := test_top_pfc_partner_carve
+top_pfc_partner_kp4_carve.TOP := kp_top
+top_pfc_partner_kp4_carve.SOURCES := rtl/kp4.f
+top_pfc_partner_kp4_carve.PARAMS := NUM_PORTS=4 MAC_W=128
+top_pfc_partner_kp4_carve.MODULE := test_top_pfc_partner_kp4_carve
