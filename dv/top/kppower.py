@@ -23,14 +23,19 @@ SLEEP_IDLE_US = 20
 PAYLOAD_MIX = ((0, 30), (64, 10), (256, 10), (512, 10), (1024, 15), (2048, 10), (4096, 15))
 
 
+# RC RDMA READ response First, Middle, Last and Only
+READ_OPCODES = (0x0D, 0x0E, 0x0F, 0x10)
+
+
 def cells_of(wire):
     return -(-len(wire) // 64)
 
 
 class FrameMaker:
-    """RoCEv2 frames of the payload mix, built once per shape and renumbered."""
+    """RoCEv2 frames of the payload mix, built once per shape and renumbered. With a read_share, that share of
+    them are READ responses."""
 
-    def __init__(self, rng, qpns=QPNS, mix=PAYLOAD_MIX, ipv6_share=0.25):
+    def __init__(self, rng, qpns=QPNS, mix=PAYLOAD_MIX, ipv6_share=0.25, read_share=0.0):
         self.rng = rng
         self.qpns = qpns
         self.sizes = [size for size, _ in mix]
@@ -38,6 +43,8 @@ class FrameMaker:
         self.ipv6_share = ipv6_share
         self.templates = {}
         self.psn = 0
+        self.read_share = read_share
+        self.reads = 0
 
     def frame(self, payload=None, qpn=None, ipv=None):
         if payload is None:
@@ -46,10 +53,14 @@ class FrameMaker:
             qpn = self.rng.choice(self.qpns)
         if ipv is None:
             ipv = 6 if self.rng.random() < self.ipv6_share else 4
-        key = (payload, qpn, ipv)
+        opcode = packets.OP_RC_SEND_ONLY
+        if self.read_share and self.rng.random() < self.read_share:
+            opcode = self.rng.choice(READ_OPCODES)
+            self.reads += 1
+        key = (payload, qpn, ipv, opcode)
         if key not in self.templates:
             body = bytes((i * 11 + payload) & 0xFF for i in range(payload))
-            self.templates[key] = packets.roce(qpn, payload=body, ipv=ipv, pad_to=60)
+            self.templates[key] = packets.roce(qpn, payload=body, ipv=ipv, pad_to=60, opcode=opcode)
         self.psn += 1
         return packets.with_psn(self.templates[key], 14, self.psn)
 
@@ -302,7 +313,7 @@ class PowerEnv(DrivenEnv):
         return self.monitor
 
     async def bring_up(self, shared_pool=14000, alpha=3, floor=32, ports=None, qpns=QPNS, sleep_idle=SLEEP_IDLE_US,
-                       reset=True, telem=False):
+                       reset=True, telem=False, carve=0):
         if reset:
             await self.reset()
         await self.wait_init()
@@ -312,6 +323,8 @@ class PowerEnv(DrivenEnv):
             for prio in range(8):
                 await self.write(regs.queue_reg(port, prio, regs.Q_ALPHA), alpha)
                 await self.write(regs.queue_reg(port, prio, regs.Q_FLOOR), floor)
+            if carve:
+                await self.write(regs.port_reg(port, regs.P_CARVE), carve)
         await self.write(regs.COMMIT, 1)
         for qpn in qpns:
             await self.qp_install(qpn)
@@ -326,6 +339,19 @@ class PowerEnv(DrivenEnv):
         if len(self.stamps) != self.received:
             self.error(f"{len(self.stamps)} of {self.received} packets carry a trailer with TELEM.EN set on every "
                        f"port")
+
+    def check_carved(self, maker, carve):
+        """Every READ response carved. The model releases a packet's cells only once the host has it, so the
+        block's carve use never exceeds the model's, and no carve check the model passes can fail in the block."""
+        stats = self.model.port_stats
+        admitted = [stats[port]["CARVE_ADMIT"] for port in range(self.num_ports)]
+        missed = [stats[port]["CARVE_MISS"] for port in range(self.num_ports)]
+        self.log.info("CARVE %d a port: %d READ responses made, CARVE_ADMIT by port %s, CARVE_MISS by port %s", carve,
+                      maker.reads, admitted, missed)
+        if not sum(admitted):
+            self.error("no READ response was carved")
+        if sum(missed):
+            self.error(f"READ responses missed the carve: {missed}")
 
     async def bank_status(self):
         status = await self.read(regs.STATUS)

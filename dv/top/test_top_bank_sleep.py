@@ -19,11 +19,12 @@ BURST_MIX = ((0, 20), (1024, 20), (4096, 60))
 BURST_CELLS = 15200
 
 
-async def low_occupancy(dut, telem=False):
+async def low_occupancy(dut, telem=False, carve=0, read_share=0.0, shared_pool=14000):
     """Line-rate traffic with the host stalled and released so the buffer stays below a quarter full, with
-    TELEM.EN set on every port when telem is."""
+    TELEM.EN set on every port when telem is, and with CARVE set to carve and read_share of the frames READ
+    responses when carve is."""
     env = PowerEnv(dut, 711)
-    maker = FrameMaker(random.Random(711))
+    maker = FrameMaker(random.Random(711), read_share=read_share)
     sources = [PacedSource(env, port, LINE_GBPS[env.num_ports], maker) for port in range(env.num_ports)]
     headroom = 70 * env.num_ports
     for port, source in enumerate(sources):
@@ -31,7 +32,7 @@ async def low_occupancy(dut, telem=False):
         env.driver.set_source(port, source)
 
     async def body():
-        await env.bring_up(telem=telem)
+        await env.bring_up(telem=telem, carve=carve, shared_pool=shared_pool)
         monitor = env.attach_monitor()
         await env.wait_banks_asleep()
         monitor.watch_sleep(SLEEP_FLOOR)
@@ -71,6 +72,8 @@ async def low_occupancy(dut, telem=False):
             env.error(f"peak BUF_USED {peak_used}: the test never needed a second bank")
         if telem:
             env.check_stamped()
+        if carve:
+            env.check_carved(maker, carve)
         await env.finish(qpns=QPNS)
 
     await watchdog(body(), 600000)

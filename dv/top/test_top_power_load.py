@@ -19,14 +19,14 @@ PFC_PERIOD = 3000
 PFC_PAUSE_CYCLES = (200, 900)
 
 
-async def tenth_load(dut, seed, pause_frames=False, telem=False):
+async def tenth_load(dut, seed, pause_frames=False, telem=False, carve=0, read_share=0.0, shared_pool=14000):
     """Runs every port at a tenth of its line rate with the host draining; returns the gated fraction.
 
     With pause_frames, pause reception is on for every priority and each port also receives a PFC frame every
     PFC_PERIOD cycles, whose times are checked on tx_pause. With telem, TELEM.EN is set on every port before the
-    traffic."""
+    traffic. With carve, CARVE of every port is set to it and read_share of the frames are READ responses."""
     env = PowerEnv(dut, seed)
-    maker = FrameMaker(random.Random(seed))
+    maker = FrameMaker(random.Random(seed), read_share=read_share)
     sources = [PacedSource(env, port, LINE_GBPS[env.num_ports] * LOAD_SHARE, maker) for port in range(env.num_ports)]
     feeds = sources
     if pause_frames:
@@ -38,7 +38,7 @@ async def tenth_load(dut, seed, pause_frames=False, telem=False):
         env.driver.set_source(port, feed)
 
     pauses = watch_tx_pause(env) if pause_frames else None
-    await env.bring_up(telem=telem)
+    await env.bring_up(telem=telem, carve=carve, shared_pool=shared_pool)
     if pause_frames:
         await enable_pause_reception(pauses)
     monitor = env.attach_monitor()
@@ -77,6 +77,8 @@ async def tenth_load(dut, seed, pause_frames=False, telem=False):
             env.error(f"{sum(sent)} PFC frames sent, {len(pauses.acted)} loaded the timer model")
     if telem:
         env.check_stamped()
+    if carve:
+        env.check_carved(maker, carve)
     if not total:
         env.error("the monitor counted no register-bit cycle in the window")
     if not frames:

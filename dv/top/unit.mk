@@ -377,3 +377,19 @@ top_pfc_partner_kp4_carve.TOP := kp_top
 top_pfc_partner_kp4_carve.SOURCES := rtl/kp4.f
 top_pfc_partner_kp4_carve.PARAMS := NUM_PORTS=4 MAC_W=128
 top_pfc_partner_kp4_carve.MODULE := test_top_pfc_partner_kp4_carve
+
+# the tenth load and the low-occupancy sleep case with CARVE set and READ responses in the mix, on both builds,
+# with the clock-enable monitor and the digest of the RTL as the power tests above have them
+POWER_CARVE_TESTS := power_load bank_sleep
+TESTS += $(foreach test,$(POWER_CARVE_TESTS),top_$(test)_carve top_kp4_$(test)_carve)
+
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.TOP := kp_top))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.SOURCES := rtl/kp1.f dv/checkers/kp_cg_monitor.sv))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.MODULE := test_top_$(test)_carve))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.DEFINES := KP_CG_RTL_DIGEST=$(CG_DIGEST.rtl/kp1.f)))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.TOP := kp_top))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.SOURCES := rtl/kp4.f dv/checkers/kp_cg_monitor.sv))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.MODULE := test_top_$(test)_carve))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.DEFINES := KP_CG_RTL_DIGEST=$(CG_DIGEST.rtl/kp4.f)))
