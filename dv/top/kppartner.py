@@ -239,9 +239,7 @@ class PartnerEnv(DrivenEnv):
         self.model.last_charge = None
         before = [dict(stats) for stats in self.model.drop_stats]
         super()._model_receive(record)
-        used = getattr(self.model, "carve_port_used", None)
-        if used is not None:
-            self.peak_carve[record.port] = max(self.peak_carve[record.port], used[record.port])
+        self.peak_carve[record.port] = max(self.peak_carve[record.port], self.model.carve_port_used[record.port])
 
         # the model charges at the first beat, the block once the header cells have left the cell queue
         record.charge = self.model.last_charge

@@ -210,9 +210,7 @@ class RateEnv(DrivenEnv):
 
     def _model_receive(self, record):
         super()._model_receive(record)
-        used = getattr(self.model, "carve_port_used", None)
-        if used is not None:
-            self.peak_carve[record.port] = max(self.peak_carve[record.port], used[record.port])
+        self.peak_carve[record.port] = max(self.peak_carve[record.port], self.model.carve_port_used[record.port])
         backlog = self.pending()
         if backlog > self.max_backlog:
             self.max_backlog = backlog

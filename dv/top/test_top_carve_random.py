@@ -66,14 +66,6 @@ def carve_used(model, port):
     return model.carve_port_used[port]
 
 
-def shared_total(model):
-    return sum(queue.shared_used for queue in model.queues)
-
-
-def is_carved(outcome):
-    return bool(getattr(outcome, "carved", False))
-
-
 def charge_of(frame):
     """Cells charged for an IP frame without its FCS, by the rule of Classification."""
     hdr = parse_header(frame)
@@ -260,8 +252,8 @@ class Sources:
             kind = "roce"
         self.index += 1
         fcs_error = False
-        cells = None
         max_frame = self.max_frame[port]
+        cells = None
         if kind in READ_KINDS:
             drawn = self.read_response(port, kind)
             if drawn is None:
@@ -294,7 +286,7 @@ class Sources:
         self.kinds[kind] = self.kinds.get(kind, 0) + 1
         record = wire_record(packets.with_fcs(frame), port, fcs_error=fcs_error)
         record.kind = kind
-        record.charge = cells
+        record.cells = cells
         return record
 
 
@@ -310,9 +302,12 @@ class CarveEnv(PortsEnv):
     def _model_receive(self, record):
         super()._model_receive(record)
         outcome = record.outcome
-        outcome.charge = getattr(record, "charge", None)
         outcome.parked_safe = False
-        if not is_carved(outcome):
+        cells = getattr(record, "cells", None)
+        if cells is not None and outcome.admitted and outcome.charge != cells:
+            self.error(f"port {record.port}: a READ response drawn as {cells} cells is charged {outcome.charge} by "
+                       "the model")
+        if not outcome.carved:
             return
         test = self.test
         test.carved[record.port] += 1
@@ -452,15 +447,12 @@ class RandomCarve:
         quiet and every packet delivered that the host can be served."""
         env = self.env
         model = env.model
-        for port in range(self.num_ports):
-            seen = await env.read(regs.port_reg(port, regs.P_CARVE_USED))
-            if seen != carve_used(model, port):
-                env.error(f"{label}: port {port} CARVE_USED {seen}, model {carve_used(model, port)}")
-        for name, addr, expected in (("SHARED_USED", regs.SHARED_USED, shared_total(model)),
-                                     ("CHARGED", regs.CHARGED, model.charged_total)):
+        addrs = [(f"port {port} CARVE_USED", regs.port_reg(port, regs.P_CARVE_USED)) for port in range(self.num_ports)]
+        addrs += [("SHARED_USED", regs.SHARED_USED), ("CHARGED", regs.CHARGED)]
+        for name, addr in addrs:
             seen = await env.read(addr)
-            if seen != expected:
-                env.error(f"{label}: {name} {seen}, model {expected}")
+            if seen != model.status_register(addr):
+                env.error(f"{label}: {name} {seen}, model {model.status_register(addr)}")
         await env.check_counters()
         self.quiet_checks += 1
 
