@@ -109,6 +109,17 @@ class Partner:
         return wire_record(packets.with_fcs(frame), port, label=label)
 
 
+class CarveStagedModel(StagedModel):
+    """The staged model with carved packets kept out of the host stage's release bounds. The stage may read a
+    carved packet's cells before the host takes them, so the carve is released late, when the host has the
+    whole packet, and the model's carve use is an upper bound of the block's."""
+
+    def delivered(self, meta, cells_used):
+        super().delivered(meta, cells_used)
+        if meta.carved:
+            self._release_carved(meta.port, self.queues[8 * meta.port + meta.aprio], cells_used)
+
+
 class PfcMac:
     """MAC side of one port's PFC request and frame stream."""
 
@@ -141,7 +152,7 @@ class PartnerEnv(DrivenEnv):
         super().__init__(dut, seed=seed, num_ports=num_ports, mac_w=build["mac_w"],
                          wire_bytes_per_cycle=build["wire_rate"])
         dut.pfc_tready.value = (1 << num_ports) - 1
-        self.model = StagedModel(num_ports)
+        self.model = CarveStagedModel(num_ports)
         self.model.transition_listener = self._transition
         self.lossless = tuple(lossless)
         self.pause_quanta = pause_quanta
@@ -259,7 +270,8 @@ class PartnerEnv(DrivenEnv):
 
     def _beat(self, port, record, beat):
         self._cell_queue(port, record, beat)
-        if beat == self.driver.beats(record) - 1 and record.outcome is not None and record.outcome.forwarded:
+        if beat == self.driver.beats(record) - 1 and record.outcome is not None and record.outcome.forwarded and \
+                not record.outcome.carved:
             self.model.cycle = self.cycle
             meta = record.outcome.meta
             self.model.frame_readable(port, meta.aprio, meta.qprio, record.outcome.cells_used)
@@ -575,8 +587,11 @@ class PartnerEnv(DrivenEnv):
             aprio = (user >> 90) & 7
             length = (user >> 5) & 0x3FFF
             cells = -(-(length + 4) // 64)
-            self.host_packet = [port, aprio, cells, 0]
-        port, aprio, cells, taken = self.host_packet
+            # A carved packet shows a charge of 0 cells, which no other RoCEv2 packet does. The packet checks
+            # hold the field to the model, so a wrong zero there fails the run anyway.
+            carved = bool((user >> 19) & 1) and not (user >> 82) & 0xFF
+            self.host_packet = [port, aprio, cells, 0, carved]
+        port, aprio, cells, taken, carved = self.host_packet
         self.model.set_head((8 * port + aprio, cells - taken))
         if not int(dut.host_tready.value):
             return
@@ -585,7 +600,9 @@ class PartnerEnv(DrivenEnv):
         if int(dut.host_tlast.value):
             count = cells - taken
             self.host_packet = None
-        self.model.cell_taken(port, aprio, count)
+        # carved cells are outside the PFC view, and leave the carve when the host has the packet
+        if not carved:
+            self.model.cell_taken(port, aprio, count)
 
     # checks
     def _cycle_checks(self, cycle):
@@ -838,9 +855,9 @@ async def zero_loss(env, traffic, ports, minimum, traffic_cycles, stalls, lossy_
     await env.drain_driven(quiet_cycles=20000)
 
 
-def check_carved(env, traffic, carve, margin):
-    """Every READ response carved, with the model's carve use at least margin cells below CARVE throughout, so
-    that no carve check depended on when the block read a cell out toward the host."""
+def check_carved(env, traffic, carve):
+    """Every READ response carved. The model releases a carved packet only once the host has all of it, so its
+    carve use is never below the block's, and a carve check that the model passes cannot fail in the block."""
     stats = env.model.port_stats
     admitted = [stats[port]["CARVE_ADMIT"] for port in range(env.num_ports)]
     missed = [stats[port]["CARVE_MISS"] for port in range(env.num_ports)]
@@ -850,8 +867,6 @@ def check_carved(env, traffic, carve, margin):
         env.error("no READ response was carved")
     if sum(missed):
         env.error(f"READ responses missed the carve: {missed}")
-    if max(env.peak_carve) + margin > carve:
-        env.error(f"the carve use reached {max(env.peak_carve)} of {carve} cells, within {margin} cells of CARVE")
 
 
 def check_stamped(env):

@@ -49,7 +49,7 @@ READ_KINDS = ("read", "read_limited", "read_bad_icrc", "read_fcs")
 
 CARVE_CHOICES = {1: (0, 24, 90, 300, 700), 4: (0, 18, 60, 200, 400)}
 
-CYCLES = {1: 100000, 4: 90000}
+CYCLES = {1: 150000, 4: 130000}
 PHASES = (("mixed", 40), ("fill", 35), ("quiet", 25))
 MIXED_CYCLES = (2000, 9000)
 FILL_CYCLES = (2000, 10000)
@@ -469,12 +469,12 @@ class RandomCarve:
         for port in range(self.num_ports):
             self.peak_used[port] = max(self.peak_used[port], carve_used(env.model, port))
         await self.check_counts(f"quiet point at cycle {env.edge_index()}")
-        if self.parked and rng.random() < 0.3:
+        if self.parked and rng.random() < 0.6:
             self.parked = False
             await env.write(regs.DRR_QUANTUM + 4 * PARKED, PARKED_QUANTUM)
             await self.drain_served()
             self.parks += 1
-        elif not self.parked and rng.random() < 0.6:
+        elif not self.parked and rng.random() < 0.9:
             await self.drain_served()
             await ClockCycles(self.dut.clk, 200)
             await env.write(regs.DRR_QUANTUM + 4 * PARKED, 0)

@@ -7,11 +7,9 @@ from kppartner import Traffic, check_carved, finish_lossless, mixed_stalls, zero
 from test_top_pfc_partner import MAX_FRAME, MIN_CROSSINGS, RESPONSE_SHORTEST, make_env, setup
 
 READ_SHARE = 0.3
-# The shared pool, floors, headroom and carve stay within the buffer less the held cells. The carve is sized so
-# that its use stays more than a frame and the host stage below it, where its checks do not depend on when the
-# block reads a cell out.
+# The shared pool, floors, headroom and carve stay within the buffer less the held cells, and the carve is large
+# enough that no READ response misses it.
 CARVE = 2500
-MARGIN = 2 * 145 + 16
 
 
 @cocotb.test()
@@ -25,7 +23,7 @@ async def lossless_partner_zero_loss_carve(dut):
         await setup(env, headroom, carve=CARVE)
         stalls = mixed_stalls(rng, 0.6, (300, 3000), (1500, 3000))
         await zero_loss(env, traffic, (0,), MIN_CROSSINGS, 120000, stalls)
-        check_carved(env, traffic, CARVE, MARGIN)
+        check_carved(env, traffic, CARVE)
         await finish_lossless(env, MIN_CROSSINGS)
 
     await watchdog(body(), 200000)

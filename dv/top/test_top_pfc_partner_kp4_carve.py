@@ -7,9 +7,9 @@ from kppartner import Traffic, check_carved, finish_lossless, mixed_stalls, zero
 from test_top_pfc_partner_kp4 import MAX_FRAME, MIN_CROSSINGS, PORTS, RESPONSE_SHORTEST, make_env, setup
 
 READ_SHARE = 0.3
-# per port, within the buffer less the held cells of KP4 with the shared pool, floors and headroom
-CARVE = 700
-MARGIN = 2 * 145 + 16
+# per port, within the buffer less the held cells of KP4 with the shared pool, floors and headroom, and large
+# enough that no READ response misses it
+CARVE = 1000
 
 
 @cocotb.test()
@@ -23,7 +23,7 @@ async def lossless_partner_zero_loss_carve(dut):
         await setup(env, headroom, carve=CARVE)
         stalls = mixed_stalls(rng, 0.3, (300, 3000), (3000, 6000))
         await zero_loss(env, traffic, tuple(range(PORTS)), MIN_CROSSINGS, 100000, stalls, lossy_share=0.15)
-        check_carved(env, traffic, CARVE, MARGIN)
+        check_carved(env, traffic, CARVE)
         await finish_lossless(env, MIN_CROSSINGS)
 
     await watchdog(body(), 150000)
