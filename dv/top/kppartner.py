@@ -109,6 +109,17 @@ class Partner:
         return wire_record(packets.with_fcs(frame), port, label=label)
 
 
+class CarveStagedModel(StagedModel):
+    """The staged model with carved packets kept out of the host stage's release bounds. The stage may read a
+    carved packet's cells before the host takes them, so the carve is released late, when the host has the
+    whole packet, and the model's carve use is an upper bound of the block's."""
+
+    def delivered(self, meta, cells_used):
+        super().delivered(meta, cells_used)
+        if meta.carved:
+            self._release_carved(meta.port, self.queues[8 * meta.port + meta.aprio], cells_used)
+
+
 class PfcMac:
     """MAC side of one port's PFC request and frame stream."""
 
@@ -141,7 +152,7 @@ class PartnerEnv(DrivenEnv):
         super().__init__(dut, seed=seed, num_ports=num_ports, mac_w=build["mac_w"],
                          wire_bytes_per_cycle=build["wire_rate"])
         dut.pfc_tready.value = (1 << num_ports) - 1
-        self.model = StagedModel(num_ports)
+        self.model = CarveStagedModel(num_ports)
         self.model.transition_listener = self._transition
         self.lossless = tuple(lossless)
         self.pause_quanta = pause_quanta
@@ -182,6 +193,7 @@ class PartnerEnv(DrivenEnv):
         self.queue_records = {qid: deque() for qid in range(8 * num_ports)}
         self.last_xon = {}
         self.toggles = []
+        self.peak_carve = [0] * num_ports
 
     def _grant_delay(self, port):
         if self.rng.random() < 0.9:
@@ -238,6 +250,7 @@ class PartnerEnv(DrivenEnv):
         self.model.last_charge = None
         before = [dict(stats) for stats in self.model.drop_stats]
         super()._model_receive(record)
+        self.peak_carve[record.port] = max(self.peak_carve[record.port], self.model.carve_port_used[record.port])
 
         # the model charges at the first beat, the block once the header cells have left the cell queue
         record.charge = self.model.last_charge
@@ -257,7 +270,8 @@ class PartnerEnv(DrivenEnv):
 
     def _beat(self, port, record, beat):
         self._cell_queue(port, record, beat)
-        if beat == self.driver.beats(record) - 1 and record.outcome is not None and record.outcome.forwarded:
+        if beat == self.driver.beats(record) - 1 and record.outcome is not None and record.outcome.forwarded and \
+                not record.outcome.carved:
             self.model.cycle = self.cycle
             meta = record.outcome.meta
             self.model.frame_readable(port, meta.aprio, meta.qprio, record.outcome.cells_used)
@@ -573,8 +587,11 @@ class PartnerEnv(DrivenEnv):
             aprio = (user >> 90) & 7
             length = (user >> 5) & 0x3FFF
             cells = -(-(length + 4) // 64)
-            self.host_packet = [port, aprio, cells, 0]
-        port, aprio, cells, taken = self.host_packet
+            # A carved packet shows a charge of 0 cells, which no other RoCEv2 packet does. The packet checks
+            # hold the field to the model, so a wrong zero there fails the run anyway.
+            carved = bool((user >> 19) & 1) and not (user >> 82) & 0xFF
+            self.host_packet = [port, aprio, cells, 0, carved]
+        port, aprio, cells, taken, carved = self.host_packet
         self.model.set_head((8 * port + aprio, cells - taken))
         if not int(dut.host_tready.value):
             return
@@ -583,7 +600,9 @@ class PartnerEnv(DrivenEnv):
         if int(dut.host_tlast.value):
             count = cells - taken
             self.host_packet = None
-        self.model.cell_taken(port, aprio, count)
+        # carved cells are outside the PFC view, and leave the carve when the host has the packet
+        if not carved:
+            self.model.cell_taken(port, aprio, count)
 
     # checks
     def _cycle_checks(self, cycle):
@@ -716,14 +735,28 @@ QPNS = (QP_PLAIN, QP_OVERRIDE, QP_FOUR)
 OVERRIDE_PRIO = 5
 
 
-class Traffic:
-    """Frames for the partners: RoCEv2 on the lossless priorities and UDP on the default priority."""
+# RC RDMA READ response First, Middle, Last and Only
+READ_OPCODES = (0x0D, 0x0E, 0x0F, 0x10)
 
-    def __init__(self, rng, max_frame):
+
+def read_sized(qpn, length, psn, tags, opcode):
+    """A READ response of length bytes without FCS, or its shortest."""
+    base = len(packets.roce(qpn, psn=psn, opcode=opcode, tags=tags))
+    payload = bytes((psn + i) & 0xFF for i in range(max(length - base, 0)))
+    return packets.roce(qpn, psn=psn, opcode=opcode, payload=payload, tags=tags, pad_to=length)
+
+
+class Traffic:
+    """Frames for the partners: RoCEv2 on the lossless priorities and UDP on the default priority. With a
+    read_share, that share of the RoCEv2 frames are READ responses."""
+
+    def __init__(self, rng, max_frame, read_share=0.0):
         self.rng = rng
         self.max_frame = max_frame
         self.psn = {}
         self.index = 0
+        self.read_share = read_share
+        self.reads = 0
 
     def roce(self, qpn, prio, length=None):
         rng = self.rng
@@ -731,6 +764,9 @@ class Traffic:
             length = rng.choice([rng.randint(64, 300), rng.randint(300, 2000), rng.randint(2000, self.max_frame - 4)])
         psn = self.psn.get(qpn, 0)
         self.psn[qpn] = psn + 1
+        if self.read_share and rng.random() < self.read_share:
+            self.reads += 1
+            return read_sized(qpn, length, psn, [(0x8100, prio, 10 + prio)], rng.choice(READ_OPCODES))
         return packets.roce_sized(qpn, length, psn=psn, tags=[(0x8100, prio, 10 + prio)])
 
     def lossy(self, length=None):
@@ -756,7 +792,7 @@ def mixed_stalls(rng, busy, run, stall):
 
 async def bring_up(env, ports, shared_pool, floor, xoff, xon, alpha, max_frame, headroom, refresh, pause_quanta,
                    quanta=None, strict=0, watchdog_time=0, int_enable=1 << regs.INT_LOSSLESS_DROP, floors=None,
-                   telem=False):
+                   telem=False, carve=0):
     await env.reset()
     await env.wait_init()
     await env.write(regs.SHARED_POOL, shared_pool)
@@ -780,6 +816,8 @@ async def bring_up(env, ports, shared_pool, floor, xoff, xon, alpha, max_frame, 
         await env.write(regs.port_reg(port, regs.P_HEADROOM), headroom if port in ports else 0)
         await env.write(regs.port_reg(port, regs.P_PAUSE_QUANTA), pause_quanta)
         await env.write(regs.port_reg(port, regs.P_REFRESH), refresh)
+        if carve:
+            await env.write(regs.port_reg(port, regs.P_CARVE), carve)
     await env.write(regs.COMMIT, 1)
     await env.qp_install(QP_PLAIN)
     await env.qp_install(QP_OVERRIDE, ovr_en=True, ovr_prio=OVERRIDE_PRIO)
@@ -815,6 +853,20 @@ async def zero_loss(env, traffic, ports, minimum, traffic_cycles, stalls, lossy_
     env.host.pause = False
     await env.pending_partner()
     await env.drain_driven(quiet_cycles=20000)
+
+
+def check_carved(env, traffic, carve):
+    """Every READ response carved. The model releases a carved packet only once the host has all of it, so its
+    carve use is never below the block's, and a carve check that the model passes cannot fail in the block."""
+    stats = env.model.port_stats
+    admitted = [stats[port]["CARVE_ADMIT"] for port in range(env.num_ports)]
+    missed = [stats[port]["CARVE_MISS"] for port in range(env.num_ports)]
+    env.log.info("CARVE %d a port: %d READ responses made, CARVE_ADMIT by port %s, CARVE_MISS by port %s, largest "
+                 "carve use by port %s", carve, traffic.reads, admitted, missed, env.peak_carve)
+    if not sum(admitted):
+        env.error("no READ response was carved")
+    if sum(missed):
+        env.error(f"READ responses missed the carve: {missed}")
 
 
 def check_stamped(env):

@@ -351,3 +351,56 @@ top_kp4_carve.TOP := kp_top
 top_kp4_carve.SOURCES := rtl/kp4.f
 top_kp4_carve.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_carve.MODULE := test_top_carve
+
+# seeded random READ responses among every other frame kind with host stalls, a parked scheduling priority and
+# CARVE commits in mid-traffic, the carve and pool counts read at quiet points, on both builds, on Verilator only
+# because the MAC driver steps every cycle in Python
+TESTS += top_carve_random top_kp4_carve_random
+top_carve_random.TOP := kp_top
+top_carve_random.SOURCES := rtl/kp1.f
+top_carve_random.PARAMS := NUM_PORTS=1 MAC_W=512
+top_carve_random.MODULE := test_top_carve_random
+top_carve_random.SEED := 31
+top_kp4_carve_random.TOP := kp_top
+top_kp4_carve_random.SOURCES := rtl/kp4.f
+top_kp4_carve_random.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_carve_random.MODULE := test_top_carve_random
+top_kp4_carve_random.SEED := 31
+
+# the length sweeps with READ responses among the kinds and CARVE set on every port, on Verilator only
+TESTS += top_rate_sweep_carve top_kp4_rate_sweep_carve
+top_rate_sweep_carve.TOP := kp_top
+top_rate_sweep_carve.SOURCES := rtl/kp1.f
+top_rate_sweep_carve.PARAMS := NUM_PORTS=1 MAC_W=512
+top_rate_sweep_carve.MODULE := test_top_rate_sweep_carve
+top_kp4_rate_sweep_carve.TOP := kp_top
+top_kp4_rate_sweep_carve.SOURCES := rtl/kp4.f
+top_kp4_rate_sweep_carve.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_rate_sweep_carve.MODULE := test_top_kp4_rate_sweep_carve
+
+# the zero-loss partner cases with CARVE set and READ responses on the lossless priorities, on Verilator only
+TESTS += top_pfc_partner_carve top_pfc_partner_kp4_carve
+top_pfc_partner_carve.TOP := kp_top
+top_pfc_partner_carve.SOURCES := rtl/kp1.f
+top_pfc_partner_carve.PARAMS := NUM_PORTS=1 MAC_W=512
+top_pfc_partner_carve.MODULE := test_top_pfc_partner_carve
+top_pfc_partner_kp4_carve.TOP := kp_top
+top_pfc_partner_kp4_carve.SOURCES := rtl/kp4.f
+top_pfc_partner_kp4_carve.PARAMS := NUM_PORTS=4 MAC_W=128
+top_pfc_partner_kp4_carve.MODULE := test_top_pfc_partner_kp4_carve
+
+# the tenth load and the low-occupancy sleep case with CARVE set and READ responses in the mix, on both builds,
+# with the clock-enable monitor and the digest of the RTL as the power tests above have them
+POWER_CARVE_TESTS := power_load bank_sleep
+TESTS += $(foreach test,$(POWER_CARVE_TESTS),top_$(test)_carve top_kp4_$(test)_carve)
+
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.TOP := kp_top))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.SOURCES := rtl/kp1.f dv/checkers/kp_cg_monitor.sv))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.PARAMS := NUM_PORTS=1 MAC_W=512))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.MODULE := test_top_$(test)_carve))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_$(test)_carve.DEFINES := KP_CG_RTL_DIGEST=$(CG_DIGEST.rtl/kp1.f)))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.TOP := kp_top))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.SOURCES := rtl/kp4.f dv/checkers/kp_cg_monitor.sv))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.PARAMS := NUM_PORTS=4 MAC_W=128))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.MODULE := test_top_$(test)_carve))
+$(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.DEFINES := KP_CG_RTL_DIGEST=$(CG_DIGEST.rtl/kp4.f)))
