@@ -80,7 +80,7 @@ KP4    316,343  96,171     649,634      61        780        173       0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
 Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL with
-READ response carving (commit 971c44d), the RTL that the layouts, the
+READ response carving (commit 22cc689), the RTL that the layouts, the
 equivalence checks and the clock-gate tables were taken from. Each build has
 168 ``fakeram7_2048x39`` macros, as before carving, because the carved bit
 fits the descriptor's fourth tile, and 66 (KP1) or 140 (KP4)
@@ -518,7 +518,7 @@ KP4    1,059  91,227       4,944                5.1%
 
 The figures were read by ``dv/checkers/cg_table.py``, the script of ``make
 cg-tables``, from the netlists of ``make synth-kp1`` and ``make synth-kp4`` on
-the RTL with READ response carving (commit 971c44d). The control frame decoder holds the class-enable
+the RTL with READ response carving (commit 22cc689). The control frame decoder holds the class-enable
 byte and the eight pause times of each port behind gates that open only on
 the beat that carries them, the pause timers and the stuck watch of each port
 sit behind two gates that open while a timer runs, a frame arrives or a watch
@@ -961,7 +961,7 @@ Results
 
 Both builds were laid out whole with ``make pnr-kp1`` and ``make pnr-kp4``
 from the netlists of the synthesis table above (the RTL with READ response
-carving, commit 971c44d), with ``NUM_CORES`` at 3, both at once on an 8-core
+carving, commit 22cc689), with ``NUM_CORES`` at 3, both at once on an 8-core
 machine that tests also used. The figures come from ``syn/pnr_check.py`` over
 the flow's final reports, with propagated clocks and extracted parasitics.
 
