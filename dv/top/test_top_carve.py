@@ -169,7 +169,7 @@ class CarveEnv(PortsEnv):
     def expect_carved(self, records, label, carved=True):
         for record in records:
             outcome = record.outcome
-            if outcome is None or outcome.carved != carved or (carved and not outcome.forwarded):
+            if outcome is None or outcome.carved != carved or (carved and not outcome.admitted):
                 reason = None if outcome is None else outcome.reason
                 self.error(f"{label}: a READ response on port {record.port} is "
                            f"{'not ' if carved else ''}carved by the model ({reason})")
@@ -385,7 +385,8 @@ async def icrc_failure_of_carved_jumbo(dut):
     ports = env.num_ports
 
     async def snapshot():
-        await ClockCycles(env.dut.clk, 300)
+        # the failed frames of every port return their cells one a cycle after their verdicts
+        await ClockCycles(env.dut.clk, telem.DECIDE_CYCLES[ports] + ports * charge(JUMBO) + 300)
         used = await env.read(regs.BUF_USED)
         charged = await env.read(regs.CHARGED)
         carve = [await env.read(regs.port_reg(port, regs.P_CARVE_USED)) for port in range(ports)]
@@ -766,8 +767,10 @@ async def pool_move(dut):
     moved = 400
     headroom = 300
     shared = budget - sum(carves) - headroom * ports - FILLER_FLOOR
-    # cells the cap leaves when the last frame before it is decided, past the held cells of one frame
+    # cells the cap leaves when the last frame before it is decided, past the held cells of one frame; the
+    # block has released up to HOST_AHEAD more of the filler, so the frames past the cap are larger than both
     slack = 24
+    past = 64 * (slack + HOST_AHEAD + 8) - 4
 
     async def lossless_and_reads(psn, rooms):
         records = []
@@ -839,8 +842,8 @@ async def pool_move(dut):
                 env.error(f"a frame of {cells} cells is dropped below the cap: {record.outcome.reason}")
                 break
         late = [env.queue_frame(send(0, JUMBO, psn=psn), 0),
-                env.queue_frame(send(0, 2000, psn=psn + 1, pcp=LOSSLESS_PRIO), 0),
-                env.queue_frame(response(0, 2000, psn=psn + 2), 0)]
+                env.queue_frame(send(0, past, psn=psn + 1, pcp=LOSSLESS_PRIO), 0),
+                env.queue_frame(response(0, past, psn=psn + 2), 0)]
         await env.settle()
         for record in late:
             if record.outcome.reason != "CAP":
