@@ -308,11 +308,17 @@ async def beyond_the_carve(dut):
                 env.error(f"port {port}: QP occupancy {entry.occ}, only the admitted miss of {charge(1000)} cells "
                           "counts")
 
-        # CARVE cleared: READ responses go to the ordinary checks and count no miss
+        # CARVE cleared in the shadow only, where it leaves the misses counted, then committed: READ responses
+        # go to the ordinary checks and count no miss
         for port in range(ports):
             await env.write(regs.port_reg(port, regs.P_CARVE), 0)
+        before = [env.model.port_stats[port]["CARVE_MISS"] for port in range(ports)]
+        await on_each_port(env, lambda port, index: response(port, 1000, psn=30 + index), 1)
+        for port in range(ports):
+            if env.model.port_stats[port]["CARVE_MISS"] != before[port] + 1:
+                env.error(f"port {port}: the model counts no miss under the CARVE still active")
         await env.write(regs.COMMIT, 1)
-        await on_each_port(env, lambda port, index: response(port, 200, psn=30 + index), 2)
+        await on_each_port(env, lambda port, index: response(port, 200, psn=40 + index), 2)
         await env.settle()
         await env.release_output()
         await env.finish_carve()
@@ -690,7 +696,7 @@ async def fill_shared(env, psn):
         env.error(f"the shared pool holds {env.model.shared_total} of {pool} cells")
 
 
-def carve_fill(env, port, room, psn):
+def carve_fill(port, room, psn):
     """READ responses of at most a jumbo frame each that take room cells of the port's carve."""
     frames = []
     while room > 0:
@@ -730,7 +736,7 @@ async def held_count_sizing(dut):
 
         # all of each carve but its last jumbo response
         for port in range(ports):
-            for frame in carve_fill(env, port, carves[port] - charge(JUMBO), 100):
+            for frame in carve_fill(port, carves[port] - charge(JUMBO), 100):
                 env.queue_frame(frame, port)
             await env.settle()
 
@@ -775,7 +781,7 @@ async def pool_move(dut):
     async def lossless_and_reads(psn, rooms):
         records = []
         for port in range(ports):
-            records += [env.queue_frame(frame, port) for frame in carve_fill(env, port, rooms[port], psn)]
+            records += [env.queue_frame(frame, port) for frame in carve_fill(port, rooms[port], psn)]
             for index in range(2):
                 env.queue_frame(send(port, 1000, psn=psn + 50 + index, pcp=LOSSLESS_PRIO), port)
             await env.settle()
