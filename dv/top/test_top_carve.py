@@ -169,7 +169,7 @@ class CarveEnv(PortsEnv):
     def expect_carved(self, records, label, carved=True):
         for record in records:
             outcome = record.outcome
-            if outcome is None or outcome.carved != carved or (carved and not outcome.forwarded):
+            if outcome is None or outcome.carved != carved or (carved and not outcome.admitted):
                 reason = None if outcome is None else outcome.reason
                 self.error(f"{label}: a READ response on port {record.port} is "
                            f"{'not ' if carved else ''}carved by the model ({reason})")
@@ -308,11 +308,17 @@ async def beyond_the_carve(dut):
                 env.error(f"port {port}: QP occupancy {entry.occ}, only the admitted miss of {charge(1000)} cells "
                           "counts")
 
-        # CARVE cleared: READ responses go to the ordinary checks and count no miss
+        # CARVE cleared in the shadow only, where it leaves the misses counted, then committed: READ responses
+        # go to the ordinary checks and count no miss
         for port in range(ports):
             await env.write(regs.port_reg(port, regs.P_CARVE), 0)
+        before = [env.model.port_stats[port]["CARVE_MISS"] for port in range(ports)]
+        await on_each_port(env, lambda port, index: response(port, 1000, psn=30 + index), 1)
+        for port in range(ports):
+            if env.model.port_stats[port]["CARVE_MISS"] != before[port] + 1:
+                env.error(f"port {port}: the model counts no miss under the CARVE still active")
         await env.write(regs.COMMIT, 1)
-        await on_each_port(env, lambda port, index: response(port, 200, psn=30 + index), 2)
+        await on_each_port(env, lambda port, index: response(port, 200, psn=40 + index), 2)
         await env.settle()
         await env.release_output()
         await env.finish_carve()
@@ -385,7 +391,8 @@ async def icrc_failure_of_carved_jumbo(dut):
     ports = env.num_ports
 
     async def snapshot():
-        await ClockCycles(env.dut.clk, 300)
+        # the failed frames of every port return their cells one a cycle after their verdicts
+        await ClockCycles(env.dut.clk, telem.DECIDE_CYCLES[ports] + ports * charge(JUMBO) + 300)
         used = await env.read(regs.BUF_USED)
         charged = await env.read(regs.CHARGED)
         carve = [await env.read(regs.port_reg(port, regs.P_CARVE_USED)) for port in range(ports)]
@@ -689,7 +696,7 @@ async def fill_shared(env, psn):
         env.error(f"the shared pool holds {env.model.shared_total} of {pool} cells")
 
 
-def carve_fill(env, port, room, psn):
+def carve_fill(port, room, psn):
     """READ responses of at most a jumbo frame each that take room cells of the port's carve."""
     frames = []
     while room > 0:
@@ -729,7 +736,7 @@ async def held_count_sizing(dut):
 
         # all of each carve but its last jumbo response
         for port in range(ports):
-            for frame in carve_fill(env, port, carves[port] - charge(JUMBO), 100):
+            for frame in carve_fill(port, carves[port] - charge(JUMBO), 100):
                 env.queue_frame(frame, port)
             await env.settle()
 
@@ -766,13 +773,15 @@ async def pool_move(dut):
     moved = 400
     headroom = 300
     shared = budget - sum(carves) - headroom * ports - FILLER_FLOOR
-    # cells the cap leaves when the last frame before it is decided, past the held cells of one frame
+    # cells the cap leaves when the last frame before it is decided, past the held cells of one frame; the
+    # block has released up to HOST_AHEAD more of the filler, so the frames past the cap are larger than both
     slack = 24
+    past = 64 * (slack + HOST_AHEAD + 8) - 4
 
     async def lossless_and_reads(psn, rooms):
         records = []
         for port in range(ports):
-            records += [env.queue_frame(frame, port) for frame in carve_fill(env, port, rooms[port], psn)]
+            records += [env.queue_frame(frame, port) for frame in carve_fill(port, rooms[port], psn)]
             for index in range(2):
                 env.queue_frame(send(port, 1000, psn=psn + 50 + index, pcp=LOSSLESS_PRIO), port)
             await env.settle()
@@ -839,8 +848,8 @@ async def pool_move(dut):
                 env.error(f"a frame of {cells} cells is dropped below the cap: {record.outcome.reason}")
                 break
         late = [env.queue_frame(send(0, JUMBO, psn=psn), 0),
-                env.queue_frame(send(0, 2000, psn=psn + 1, pcp=LOSSLESS_PRIO), 0),
-                env.queue_frame(response(0, 2000, psn=psn + 2), 0)]
+                env.queue_frame(send(0, past, psn=psn + 1, pcp=LOSSLESS_PRIO), 0),
+                env.queue_frame(response(0, past, psn=psn + 2), 0)]
         await env.settle()
         for record in late:
             if record.outcome.reason != "CAP":
