@@ -628,7 +628,7 @@ The cap counts held cells on top of charged ones (check 3). Held cells are
 cells written for frames not yet decided, cells of dropped frames not yet
 returned to the free lists and cells of failed frames not yet released. Their
 number never exceeds ``H = 2 * NUM_PORTS * ceil(MAX_FRAME / 64)`` with the
-largest ``MAX_FRAME`` of the ports (290 cells in KP1 and 1,160 cells in KP4 at
+largest ``MAX_FRAME`` of the ports (288 cells in KP1 and 1,152 cells in KP4 at
 9,216 bytes). The promises of the carve and of the headroom sizing rule hold
 when ``SHARED_POOL`` plus every ``FLOOR``, ``HEADROOM`` and ``CARVE`` is at most
 ``16384 - 256 - H``.
