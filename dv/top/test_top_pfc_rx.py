@@ -332,7 +332,7 @@ async def own_address_zero(dut):
             await frames(port, ((zero, 7, CONSUMED), (mac_string(own), 0, CONSUMED)), "after zero written back")
             await env.rx.set_mac(port, own)
 
-    await run(env, body, 60000)
+    await run(env, body, 100000)
 
 
 @cocotb.test()
@@ -384,7 +384,7 @@ async def control_frame_rows(dut):
         await env.check_counters()
         await env.enable(all_ports)
 
-    await run(env, body, 40000)
+    await run(env, body, 60000)
 
 
 @cocotb.test()

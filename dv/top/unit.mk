@@ -341,7 +341,8 @@ top_kp4_telem_random.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_telem_random.MODULE := test_top_telem_random
 top_kp4_telem_random.SEED := 23
 
-# READ response carving against the model on both builds
+# READ response carving against the model on both builds; the KP4 pool move and
+# held-count cases run as parts of their own
 TESTS += top_carve top_kp4_carve
 top_carve.TOP := kp_top
 top_carve.SOURCES := rtl/kp1.f
@@ -351,6 +352,7 @@ top_kp4_carve.TOP := kp_top
 top_kp4_carve.SOURCES := rtl/kp4.f
 top_kp4_carve.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_carve.MODULE := test_top_carve
+top_kp4_carve.PARTS := pool_move held_count_sizing
 
 # seeded random READ responses among every other frame kind with host stalls, a parked scheduling priority and
 # CARVE commits in mid-traffic, the carve and pool counts read at quiet points, on both builds, on Verilator only
