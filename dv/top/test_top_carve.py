@@ -960,6 +960,62 @@ async def back_to_back(dut):
 
 
 @cocotb.test()
+async def carved_back_to_back(dut):
+    """One-cell READ responses, all fitting the carve, at a MAC beat every cycle, of one queue and then
+    alternating between two priorities of the port by DSCP, so that on KP1 carved responses are decided in
+    back-to-back cycles of the same queue and of the same port. The run is short enough that the header queue
+    never overruns."""
+    env = CarveEnv(dut, seed=915)
+    ports = env.num_ports
+    # priority by dscp, dscp 0 kept for the filler
+    prios = (1, 1, 1, 1, 4, 1, 4, 1, 4, 1)
+    burst = len(prios)
+
+    def middle(port, index):
+        # 58 header bytes and 2 of payload, 64 with the fcs
+        return response(port, 60, psn=index, opcode=packets.OP_RC_READ_MIDDLE, dscp=8 * prios[index % burst])
+
+    async def body():
+        await env.start(carves=(100,) * ports,
+                        port_regs={regs.P_CFG: 1 | NON_ROCE_PRIO << 1, regs.P_DSCP_MAP: FILLER_PCP})
+        env.driver.wire_rate = None
+        await env.block_output()
+        for round_index in range(2):
+            records = await on_each_port(env, lambda port, index: middle(port, burst * round_index + index), burst)
+            await env.settle()
+            env.expect_carved(records, "back to back")
+            for port in range(ports):
+                mine = [record for record in records if record.port == port]
+                seen = [(len(record.wire), record.outcome.meta.aprio) for record in mine]
+                if seen != [(64, prio) for prio in prios]:
+                    env.error(f"port {port}: responses of (bytes, priority) {seen}")
+                starts = [record.start_cycle for record in mine]
+                if ports == 1 and any(b - a != 1 for a, b in zip(starts, starts[1:])):
+                    env.error(f"port {port}: the responses did not start in consecutive cycles: {starts}")
+            await env.check_pools(f"round {round_index}")
+            await env.release_output()
+            await env.check_pools(f"round {round_index} drained")
+            for port in range(ports):
+                if env.model.carve_port_used[port]:
+                    env.error(f"port {port}: the model keeps {env.model.carve_port_used[port]} carved cells")
+            await env.block_output()
+        for port in range(ports):
+            for name in ("CARVE_ADMIT", "DROP_OVERRUN"):
+                value = await env.read64(regs.port_stat(port, name))
+                if value != env.model.port_stats[port][name]:
+                    env.error(f"port {port}: {name} {value}, model {env.model.port_stats[port][name]}")
+            if env.model.port_stats[port]["CARVE_ADMIT"] != 2 * burst:
+                env.error(f"port {port}: the model admits {env.model.port_stats[port]['CARVE_ADMIT']} to the carve")
+        overrun = await env.read64(regs.global_stat("DROP_OVERRUN"))
+        if overrun != env.model.global_stats["DROP_OVERRUN"]:
+            env.error(f"DROP_OVERRUN {overrun}, model {env.model.global_stats['DROP_OVERRUN']}")
+        await env.release_output()
+        await env.finish_carve()
+
+    await watchdog(body(), 1000000)
+
+
+@cocotb.test()
 async def carved_failures(dut):
     """Carved frames that fail after admission (review C5): an ICRC failure and an abort by a port disabled in
     mid-frame give the whole charge back to the carve, and short responses on every port at a beat a cycle,
