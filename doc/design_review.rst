@@ -834,7 +834,8 @@ carve check. Each fault was fixed in the plan before design.
      - Every existing forward and the early copy of the shared total are taken
        only from a decision that was admitted and not carved. A carved
        decision forwards the carve counters and the charged total only.
-     - ``top_carve`` and ``top_kp4_carve`` (``back_to_back``), unit tests
+     - ``top_carve`` and ``top_kp4_carve`` (``back_to_back``,
+       ``carved_back_to_back``), unit tests
        ``admit_kp1`` and ``admit_kp4`` with the counter assertions of the
        admission checker in every cycle, planted faults m56 and m57.
    * - C5
