@@ -1455,21 +1455,21 @@ a packet's admission decision and a release    the order is free: ENQ_DEPTH incl
 of its accounting queue in one cycle           release or not
 a ``TELEM`` write and the cycle a packet       the packet takes the old or the new value,
 samples it                                     whole
-a COMMIT that lowers or clears ``CARVE`` while  a decision judged under the old set stays
-a carved decision is in the admission          carved and charged to the carve; its cells
+a COMMIT that lowers or clears ``CARVE``       a decision judged under the old set stays
+while a carved decision is in the admission    carved and charged to the carve; its cells
 pipeline                                       leave the carve when released, so
                                                ``CARVE_USED`` may exceed ``CARVE`` until
                                                they drain, and the port's READ responses
                                                miss the carve meanwhile
-a release of carved cells and a carve charge   both applied and summed, none lost; the
-of one queue or port in one cycle              check of that cycle's decision sees the
-                                               release or not (the order is free), and a
-                                               charge decided in the next cycle sees both
+a release of carved cells and a carve charge   both applied and summed, none lost; the check
+of one queue or port in one cycle              of that cycle's decision sees the release or
+                                               not (the order is free), and a charge decided
+                                               in the next cycle sees both
 a rollback release of a carved packet and a    the order is free: the check sees the
 carve check of its port in one cycle           released cells or not; they are back in the
                                                carve by the third cycle after the verdict
-two carved decisions of one port in back-to-   the second sees the first one's charge
-back cycles
+two carved decisions of one port in            the second sees the first one's charge
+back-to-back cycles
 a carved and an ordinary decision of one       each sees the other's charge in the pools
 queue in back-to-back cycles                   that the other charged, and only there
 =============================================  =============================================
