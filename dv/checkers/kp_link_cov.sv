@@ -10,14 +10,15 @@ module kp_link_cov (
 );
 
   localparam int READ = 0;
-  localparam int SURPLUS = 1;
   localparam int FAILED = 2;
 
-  // releases that carry the carved bit
+  // Releases that carry the carved bit. A carved packet is a RoCEv2 frame
+  // charged from its IP length, which equals its stored cells once it passes
+  // the length check, so no carved surplus reaches the top and it has no bin
+  // here; the link unit tests release carved surpluses.
   covergroup cg_link_carve with function sample (int kind);
     cp_release: coverpoint kind {
       bins read = {READ};
-      bins surplus = {SURPLUS};
       bins failed = {FAILED};
     }
   endgroup
@@ -31,7 +32,7 @@ module kp_link_cov (
     if (res_valid) commit_q <= rs_commit;
     if (rst_n) begin
       if (lk_rel0_valid && lk_rel0_carve) u_carve.sample(READ);
-      if (lk_rel1_valid && lk_rel1_carve) u_carve.sample(commit_q ? SURPLUS : FAILED);
+      if (lk_rel1_valid && lk_rel1_carve && !commit_q) u_carve.sample(FAILED);
     end
   end
 
