@@ -1241,31 +1241,31 @@ as it is on main.
 ================  ============  =======  ============  =======
 Unit              Lines         Share    Branches      Share
 ================  ============  =======  ============  =======
-``kp_admission``  22 of 22      100.0 %  6 of 6        100.0 %
-``kp_admit``      274 of 274    100.0 %  94 of 94      100.0 %
+``kp_admission``  14 of 14      100.0 %  4 of 4        100.0 %
+``kp_admit``      334 of 334    100.0 %  114 of 114    100.0 %
 ``kp_buf``        145 of 145    100.0 %  56 of 56      100.0 %
-``kp_csr_pm``     465 of 465    100.0 %  228 of 228    100.0 %
-``kp_ecn``        88 of 88      100.0 %  22 of 22      100.0 %
+``kp_csr_pm``     472 of 472    100.0 %  232 of 232    100.0 %
+``kp_ecn``        93 of 93      100.0 %  24 of 24      100.0 %
 ``kp_icrc``       346 of 346    100.0 %  127 of 127    100.0 %
 ``kp_ingress``    196 of 196    100.0 %  78 of 78      100.0 %
-``kp_link``       448 of 448    100.0 %  198 of 198    100.0 %
-``kp_parser``     122 of 122    100.0 %  78 of 78      100.0 %
+``kp_link``       457 of 457    100.0 %  200 of 200    100.0 %
+``kp_parser``     123 of 123    100.0 %  78 of 78      100.0 %
 ``kp_pfc``        89 of 89      100.0 %  28 of 28      100.0 %
 ``kp_pfc_rx``     50 of 50      100.0 %  14 of 14      100.0 %
 ``kp_qpctx``      186 of 186    100.0 %  75 of 75      100.0 %
-``kp_sched``      255 of 255    100.0 %  82 of 82      100.0 %
+``kp_sched``      258 of 258    100.0 %  76 of 76      100.0 %
 ``lib``           104 of 104    100.0 %  48 of 48      100.0 %
-whole             2790 of 2790  100.0 %  1134 of 1134  100.0 %
+whole             2867 of 2867  100.0 %  1154 of 1154  100.0 %
 ================  ============  =======  ============  =======
 
-All 205 cover points reached their minimum. The holes of the previous
-release were closed by tests (the ingress abort after two cells, the ingress
-port disabled on a frame's last beat, a PFC refresh period shorter than a
-frame) and by removing logic that no input reaches (the zero fill of the
-parser's upper header bytes for a one-cell frame, the write condition of the
-register blocks whose clock gate opens only on that write, and the
-saturation of the ICRC cell index, since frames are cut at 255 cells).
-``build/coverage/holes.txt`` still lists 211 lines with a point that one
+All 226 cover points reached their minimum, in the clean-clone run of
+commit 8f9caac, with the carve's (the carve check's hit and miss, carved and
+ordinary decisions back to back in both orders and two carved decisions in
+back-to-back cycles, carved releases by kind) among them. The carved surplus
+has no top-level bin: a carved packet is a RoCEv2 frame charged from its IP
+length, which equals its stored cells once it passes the length check, so no
+port traffic makes one, and the link unit tests release carved surpluses.
+``build/coverage/holes.txt`` still lists 202 lines with a point that one
 instance or parameter set did not reach, which the merged figures count as
 reached.
 
