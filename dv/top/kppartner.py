@@ -109,17 +109,6 @@ class Partner:
         return wire_record(packets.with_fcs(frame), port, label=label)
 
 
-class CarveStagedModel(StagedModel):
-    """The staged model with carved packets kept out of the host stage's release bounds. The stage may read a
-    carved packet's cells before the host takes them, so the carve is released late, when the host has the
-    whole packet, and the model's carve use is an upper bound of the block's."""
-
-    def delivered(self, meta, cells_used):
-        super().delivered(meta, cells_used)
-        if meta.carved:
-            self._release_carved(meta.port, self.queues[8 * meta.port + meta.aprio], cells_used)
-
-
 class PfcMac:
     """MAC side of one port's PFC request and frame stream."""
 
@@ -152,7 +141,7 @@ class PartnerEnv(DrivenEnv):
         super().__init__(dut, seed=seed, num_ports=num_ports, mac_w=build["mac_w"],
                          wire_bytes_per_cycle=build["wire_rate"])
         dut.pfc_tready.value = (1 << num_ports) - 1
-        self.model = CarveStagedModel(num_ports)
+        self.model = StagedModel(num_ports)
         self.model.transition_listener = self._transition
         self.lossless = tuple(lossless)
         self.pause_quanta = pause_quanta
@@ -250,7 +239,7 @@ class PartnerEnv(DrivenEnv):
         self.model.last_charge = None
         before = [dict(stats) for stats in self.model.drop_stats]
         super()._model_receive(record)
-        self.peak_carve[record.port] = max(self.peak_carve[record.port], self.model.carve_port_used[record.port])
+        self.peak_carve[record.port] = max(self.peak_carve[record.port], self.model.carve_high[record.port])
 
         # the model charges at the first beat, the block once the header cells have left the cell queue
         record.charge = self.model.last_charge
@@ -270,11 +259,10 @@ class PartnerEnv(DrivenEnv):
 
     def _beat(self, port, record, beat):
         self._cell_queue(port, record, beat)
-        if beat == self.driver.beats(record) - 1 and record.outcome is not None and record.outcome.forwarded and \
-                not record.outcome.carved:
+        if beat == self.driver.beats(record) - 1 and record.outcome is not None and record.outcome.forwarded:
             self.model.cycle = self.cycle
             meta = record.outcome.meta
-            self.model.frame_readable(port, meta.aprio, meta.qprio, record.outcome.cells_used)
+            self.model.frame_readable(port, meta.aprio, meta.qprio, record.outcome.cells_used, meta.carved)
 
     def _cell_queue(self, port, record, beat):
         """Latest cycle at which each cell can leave its port's cell queue, at the merge's slowest service.
@@ -317,7 +305,7 @@ class PartnerEnv(DrivenEnv):
         crossing = Crossing(port, prio, record, bound)
         crossing.out_cycle = out_cycle
         crossing.exact = bound == "low" and not high.xoff
-        track = self.model.tracks[qid]
+        track = self.model.tracks[(qid, False)]
         crossing.state = (f"low {self.model.queues[qid].occupancy}, high {high.occupancy}, readable {track.readable}, "
                           f"taken {track.taken}, released early {track.early}, head {self.model.head}, out since "
                           f"{out_cycle}, frame from cycle {record.start_cycle}")
@@ -592,7 +580,7 @@ class PartnerEnv(DrivenEnv):
             carved = bool((user >> 19) & 1) and not (user >> 82) & 0xFF
             self.host_packet = [port, aprio, cells, 0, carved]
         port, aprio, cells, taken, carved = self.host_packet
-        self.model.set_head((8 * port + aprio, cells - taken))
+        self.model.set_head((8 * port + aprio, cells - taken, carved))
         if not int(dut.host_tready.value):
             return
         self.host_packet[3] += 1
@@ -600,9 +588,7 @@ class PartnerEnv(DrivenEnv):
         if int(dut.host_tlast.value):
             count = cells - taken
             self.host_packet = None
-        # carved cells are outside the PFC view, and leave the carve when the host has the packet
-        if not carved:
-            self.model.cell_taken(port, aprio, count)
+        self.model.cell_taken(port, aprio, count, carved)
 
     # checks
     def _cycle_checks(self, cycle):
@@ -856,8 +842,7 @@ async def zero_loss(env, traffic, ports, minimum, traffic_cycles, stalls, lossy_
 
 
 def check_carved(env, traffic, carve):
-    """Every READ response carved. The model releases a carved packet only once the host has all of it, so its
-    carve use is never below the block's, and a carve check that the model passes cannot fail in the block."""
+    """Every READ response carved, each by both bounds of the model's carve use, so the block carved it too."""
     stats = env.model.port_stats
     admitted = [stats[port]["CARVE_ADMIT"] for port in range(env.num_ports)]
     missed = [stats[port]["CARVE_MISS"] for port in range(env.num_ports)]
@@ -867,6 +852,11 @@ def check_carved(env, traffic, carve):
         env.error("no READ response was carved")
     if sum(missed):
         env.error(f"READ responses missed the carve: {missed}")
+    undecided = env.model.carve_undecided
+    if undecided:
+        port, cycle, low, high, cells = undecided[0]
+        env.error(f"{len(undecided)} carve decisions undetermined, first on port {port} at cycle {cycle}: "
+                  f"{cells} cells with the carve use between {low} and {high}")
 
 
 def check_stamped(env):

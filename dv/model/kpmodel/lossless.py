@@ -151,6 +151,11 @@ class StagedModel(KpModel):
     testbench bounds by an admission window. A third shadow per queue (certain bound) applies each charge
     when its window closes, and charges headroom only when it has held the queue in XOFF since the window
     opened, so it holds no more cells and no more headroom cells than the block.
+
+    Carved packets are tracked apart from the others of their queue and their reads release the carve. The
+    carve check reads the low bound of the carve, and carve_high follows the high bound. A carve decision
+    that the two bounds would decide differently is listed in carve_undecided, since the block may have
+    decided it either way.
     """
 
     def __init__(self, num_ports=1):
@@ -162,7 +167,8 @@ class StagedModel(KpModel):
 
     def reset(self):
         super().reset()
-        self.tracks = {qid: QueueTrack() for qid in range(8 * self.num_ports)}
+        self.tracks = {(qid, carved): QueueTrack() for qid in range(8 * self.num_ports) for carved in (False, True)}
+        self.unread = set()
         self.high = {qid: Shadow() for qid in range(8 * self.num_ports)}
         self.head = None
         self.parked = {prio: [] for prio in range(8)}
@@ -170,6 +176,8 @@ class StagedModel(KpModel):
         self.debt = {qid: 0 for qid in range(8 * self.num_ports)}
         self.pending_charges = []
         self.last_charge = None
+        self.carve_high = [0] * self.num_ports
+        self.carve_undecided = []
 
     def lossless(self, port, prio):
         return bool((self.port_cfg(port, regs.P_CFG) >> (8 + prio)) & 1)
@@ -181,8 +189,12 @@ class StagedModel(KpModel):
         floor_before = queue.floor_used
         outcome = super()._admit(port, hdr, aprio, cells, now_us, cycle)
         self.last_charge = None
-        # a carved charge stays out of the PFC view, which is all that the bounds follow
-        if outcome.admitted and not outcome.carved:
+        if outcome.carved:
+            if self.carve_high[port] + cells > self.port_cfg(port, regs.P_CARVE):
+                self.carve_undecided.append((port, self.cycle, self.carve_port_used[port] - cells,
+                                             self.carve_high[port], cells))
+            self.carve_high[port] += cells
+        elif outcome.admitted:
             self._charge_high(port, aprio, cells, queue.floor_used - floor_before)
             self.last_charge = PendingCharge(qid, cells)
             self.pending_charges.append(self.last_charge)
@@ -280,8 +292,8 @@ class StagedModel(KpModel):
         if regs.DRR_QUANTUM <= (addr & 0xFFFC) < regs.DRR_QUANTUM + 32 or (addr & 0xFFFC) == regs.STRICT_MASK:
             for prio in range(8):
                 if self.served(prio):
-                    for port, aprio, cells in self.parked[prio]:
-                        self.tracks[8 * port + aprio].readable += cells
+                    for port, aprio, cells, carved in self.parked[prio]:
+                        self._readable((8 * port + aprio, carved), cells)
                     self.parked[prio] = []
             self._sync_low()
         for port in range(self.num_ports):
@@ -301,6 +313,11 @@ class StagedModel(KpModel):
         self.global_stats["STORM"] += 1
         self.int_status |= 1 << regs.INT_STORM
 
+    def _release_carved(self, port, queue, cells):
+        # surplus, rollback and undo leave both bounds at once
+        super()._release_carved(port, queue, cells)
+        self.carve_high[port] -= cells
+
     def _release_cell(self, port, queue):
         super()._release_cell(port, queue)
         self._release_certain(8 * port + queue.prio)
@@ -317,46 +334,64 @@ class StagedModel(KpModel):
         strict = (self.regs[regs.STRICT_MASK] >> qprio) & 1
         return bool(strict or self.regs[regs.DRR_QUANTUM + 4 * qprio])
 
-    def frame_readable(self, port, prio, qprio, cells):
+    def frame_readable(self, port, prio, qprio, cells, carved=False):
         """A forwarded frame has its last cell in the buffer, so the host output may read it."""
         if not self.served(qprio):
-            self.parked[qprio].append((port, prio, cells))
+            self.parked[qprio].append((port, prio, cells, carved))
             return
-        self.tracks[8 * port + prio].readable += cells
+        self._readable((8 * port + prio, carved), cells)
         self._sync_low()
 
+    def _readable(self, key, cells):
+        self.tracks[key].readable += cells
+        self.unread.add(key)
+
     def set_head(self, head):
-        """(qid, cells not yet taken) of the packet at the host output, or None when none is shown."""
+        """(qid, cells not yet taken, carved) of the packet at the host output, or None when none is shown."""
+        # every other change of the stage syncs on its own, so an unchanged head releases nothing
+        if head == self.head:
+            return
         self.head = head
         self._sync_low()
 
-    def cell_taken(self, port, prio, count=1):
+    def cell_taken(self, port, prio, count=1, carved=False):
         """The host took count cells of a packet of queue (port, prio)."""
         qid = 8 * port + prio
-        self.tracks[qid].taken += count
+        self.tracks[(qid, carved)].taken += count
+        if carved:
+            self.carve_high[port] -= count
+            self._sync_low()
+            return
         self.high[qid].release(count)
         self._high_leave_check(qid)
         self._sync_low()
         self._drop_mode_end(qid)
 
-    def _stage_budget(self, qid):
-        if self.head is None:
-            return HOST_STAGE_CELLS
-        head_qid, remaining = self.head
-        if qid == head_qid:
-            return HOST_STAGE_CELLS
-        return max(HOST_STAGE_CELLS - remaining, 0)
-
     def _sync_low(self):
-        for qid, track in self.tracks.items():
-            if track.readable == track.taken and track.early == track.taken:
-                continue
-            target = track.taken + min(self._stage_budget(qid), track.readable - track.taken)
+        # the stage reads another queue's cells only behind those of the packet at the host output
+        if self.head is None:
+            head_key, behind = None, HOST_STAGE_CELLS
+        else:
+            qid, remaining, carved = self.head
+            head_key, behind = (qid, carved), max(HOST_STAGE_CELLS - remaining, 0)
+        done = []
+        for key in self.unread:
+            track = self.tracks[key]
+            budget = HOST_STAGE_CELLS if key == head_key else behind
+            target = track.taken + min(budget, track.readable - track.taken)
             if target > track.early:
-                port, prio = divmod(qid, 8)
-                for _ in range(target - track.early):
-                    self._release_cell(port, self.queues[qid])
+                qid, carved = key
+                port = qid // 8
+                queue = self.queues[qid]
+                if carved:
+                    super()._release_carved(port, queue, target - track.early)
+                else:
+                    for _ in range(target - track.early):
+                        self._release_cell(port, queue)
                 track.early = target
+            if track.early == track.readable:
+                done.append(key)
+        self.unread.difference_update(done)
 
     def delivered(self, meta, cells_used):
         """Packet complete at the host; its cells were released as they were read."""
@@ -366,8 +401,8 @@ class StagedModel(KpModel):
     def receive(self, port, frame, fcs_error=False, now_us=0, in_progress=False, aborted=False, cycle=None,
                 verdict_cycle=None):
         outcome = super().receive(port, frame, fcs_error, now_us, in_progress, aborted, cycle, verdict_cycle)
-        if outcome.forwarded:
-            surplus = outcome.meta.cells - outcome.cells_used
+        if outcome.forwarded and not outcome.carved:
+            surplus = outcome.charge - outcome.cells_used
             if surplus > 0:
                 self.high[8 * port + outcome.meta.aprio].release(surplus)
         return outcome

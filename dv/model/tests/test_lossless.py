@@ -1,4 +1,4 @@
-from kpmodel import packets, regs
+from kpmodel import packets, qp_data, regs
 from kpmodel.lossless import StagedModel, XoffTiming
 
 PRIO = 3
@@ -99,7 +99,6 @@ def test_reentry_when_shared_check_may_fail():
     assert model.reentry_by_charge(0, PRIO, 4)
 
 
-
 def drain_with_probe(decide_at, cells=5, decision_cycles=None):
     # in XOFF with 14 cells and no headroom, one cell read a cycle: the counters meet the leave in cycle 4
     timing = XoffTiming(0, XOFF, XON, occupancy=14, xoff_state=True)
@@ -150,3 +149,118 @@ def test_entry_and_leave_in_one_cycle_stay_in_xoff():
     for _ in range(3):
         timing.step(None)
     assert timing.history == [True] * 4 + [False] * 2
+
+
+QPN = 0x2001
+
+
+def carve_model(carve):
+    model = lossless_model()
+    model.write(regs.port_reg(0, regs.P_CARVE), carve)
+    model.write(regs.COMMIT, 1)
+    model.write(regs.QP_INDEX, QPN & 0xFFF)
+    data = qp_data(QPN)
+    model.write(regs.QP_DATA_LO, data & 0xFFFFFFFF)
+    model.write(regs.QP_DATA_HI, data >> 32)
+    model.write(regs.QP_CMD, regs.QP_CMD_WRITE)
+    return model
+
+
+def roce_arrive(model, cells, opcode=packets.OP_RC_READ_ONLY, bad_icrc=False):
+    frame = packets.roce_sized(QPN, 64 * cells - 4, opcode=opcode, tags=[(0x8100, PRIO, 10)], bad_icrc=bad_icrc)
+    outcome = model.receive(0, packets.with_fcs(frame))
+    assert outcome.admitted and outcome.charge == cells and outcome.meta.aprio == PRIO
+    return outcome
+
+
+def test_carved_charge_stays_out_of_pfc():
+    model = carve_model(100)
+    outcome = roce_arrive(model, 30)
+    queue = model.queues[PRIO]
+    assert outcome.carved and model.last_charge is None and not model.pending_charges
+    assert (queue.pfc_occupancy, queue.occupancy, queue.carve_used) == (0, 30, 30)
+    assert not queue.xoff and model.high[PRIO].occupancy == 0 and model.carve_high[0] == 30
+
+    # an ordinary charge above XOFF still enters it, with the carved cells left out of the bounds
+    outcome = roce_arrive(model, XOFF + 1, opcode=packets.OP_RC_SEND_ONLY)
+    assert not outcome.carved and queue.xoff and model.high[PRIO].xoff
+    assert model.high[PRIO].occupancy == XOFF + 1 and model.last_charge.cells == XOFF + 1
+
+
+def test_carved_read_releases_carve():
+    # the carved cells are read first, and by count they would take the queue below XON
+    model = carve_model(100)
+    roce_arrive(model, 25, opcode=packets.OP_RC_SEND_ONLY)
+    carved = roce_arrive(model, 10)
+    queue = model.queues[PRIO]
+    assert queue.xoff and model.charged_total == 35
+    model.frame_readable(0, PRIO, PRIO, carved.cells_used, carved=True)
+    assert (queue.pfc_occupancy, queue.carve_used, model.carve_port_used[0]) == (25, 0, 0)
+    assert queue.xoff and model.charged_total == 25 and model.shared_total == 25
+    assert model.carve_high[0] == 10 and model.high[PRIO].occupancy == 25
+
+    # the host's take leaves the carve's high bound and not the queue's
+    model.set_head((PRIO, 10, True))
+    model.cell_taken(0, PRIO, 10, carved=True)
+    model.set_head(None)
+    assert model.carve_high[0] == 0 and model.high[PRIO].occupancy == 25 and model.high[PRIO].xoff
+
+
+def test_carved_head_limits_other_reads():
+    model = carve_model(100)
+    carved = roce_arrive(model, 12)
+    model.frame_readable(0, PRIO, PRIO, carved.cells_used, carved=True)
+    model.set_head((PRIO, 12, True))
+    ordinary = roce_arrive(model, 25, opcode=packets.OP_RC_SEND_ONLY)
+    model.frame_readable(0, PRIO, PRIO, ordinary.cells_used)
+    queue = model.queues[PRIO]
+    assert queue.pfc_occupancy == 25 - 4 and queue.carve_used == 0
+
+    model.cell_taken(0, PRIO, 12, carved=True)
+    model.set_head(None)
+    assert queue.pfc_occupancy == 25 - 16 and model.tracks[(PRIO, False)].early == 16
+    assert model.tracks[(PRIO, True)].taken == 12
+
+
+def test_carve_decision_between_bounds():
+    # released early and not yet taken, the first response leaves the second's carve check undetermined
+    model = carve_model(20)
+    first = roce_arrive(model, 15)
+    model.frame_readable(0, PRIO, PRIO, first.cells_used, carved=True)
+    assert model.carve_port_used[0] == 0 and model.carve_high[0] == 15
+    model.cycle = 7
+    second = roce_arrive(model, 10)
+    assert second.carved and model.carve_undecided == [(0, 7, 0, 15, 10)]
+
+    model.cell_taken(0, PRIO, 15, carved=True)
+    model.frame_readable(0, PRIO, PRIO, second.cells_used, carved=True)
+    model.cell_taken(0, PRIO, 10, carved=True)
+    assert roce_arrive(model, 10).carved and len(model.carve_undecided) == 1
+
+
+def test_carved_rollback_leaves_both_bounds():
+    model = carve_model(100)
+    outcome = roce_arrive(model, 10, bad_icrc=True)
+    assert outcome.carved and not outcome.forwarded
+    assert model.carve_port_used[0] == 0 and model.carve_high[0] == 0 and model.charged_total == 0
+
+
+def test_parked_carved_packet_waits_for_quantum():
+    model = carve_model(100)
+    model.write(regs.DRR_QUANTUM + 4 * PRIO, 0)
+    carved = roce_arrive(model, 10)
+    model.frame_readable(0, PRIO, PRIO, carved.cells_used, carved=True)
+    assert model.carve_port_used[0] == 10
+    model.write(regs.DRR_QUANTUM + 4 * PRIO, 2048)
+    assert model.carve_port_used[0] == 0 and model.carve_high[0] == 10
+
+
+def test_drop_mode_ends_with_carved_cells_left():
+    model = carve_model(100)
+    ordinary = roce_arrive(model, XOFF + 1, opcode=packets.OP_RC_SEND_ONLY)
+    roce_arrive(model, 10)
+    model.enter_drop_mode(0, PRIO)
+    model.frame_readable(0, PRIO, PRIO, ordinary.cells_used)
+    model.cell_taken(0, PRIO, XOFF + 1)
+    queue = model.queues[PRIO]
+    assert not queue.drop_mode and queue.carve_used == 10
