@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from scapy.contrib.mac_control import MACControlClassBasedFlowControl
 from scapy.layers.l2 import Ether
 
-from kpenv import DrivenEnv, packets, regs
+from kpenv import DrivenEnv, packets, regs, watchdog
 from kpmac import wire_record
 from kpmodel.lossless import (HOST_STAGE_CELLS, PFC_WIRE_BYTES, QUANTUM_BITS, StagedModel, delay_bytes,
                               headroom_allowance, largest_response)
@@ -857,6 +857,24 @@ def check_carved(env, traffic, carve):
         port, cycle, low, high, cells = undecided[0]
         env.error(f"{len(undecided)} carve decisions undetermined, first on port {port} at cycle {cycle}: "
                   f"{cells} cells with the carve use between {low} and {high}")
+
+
+async def zero_loss_carve(dut, make_env, setup, seed, response, ports, carve, max_frame, minimum, traffic_cycles,
+                          bound, busy, stall, lossy_share=0.25, read_share=0.3):
+    """The zero-loss case with CARVE set on every port and a share of READ responses on the lossless
+    priorities."""
+    env, headroom = make_env(dut, seed, response)
+    rng = random.Random(seed)
+    traffic = Traffic(rng, max_frame, read_share=read_share)
+
+    async def body():
+        await setup(env, headroom, carve=carve)
+        stalls = mixed_stalls(rng, busy, (300, 3000), stall)
+        await zero_loss(env, traffic, ports, minimum, traffic_cycles, stalls, lossy_share)
+        check_carved(env, traffic, carve)
+        await finish_lossless(env, minimum)
+
+    await watchdog(body(), bound)
 
 
 def check_stamped(env):
