@@ -368,7 +368,7 @@ class StagedModel(KpModel):
         self._drop_mode_end(qid)
 
     def _sync_low(self):
-        # the stage reads another queue's cells only behind those of the packet at the host output
+        # the stage reads another track's cells only behind those of the packet at the host output
         if self.head is None:
             head_key, behind = None, HOST_STAGE_CELLS
         else:
