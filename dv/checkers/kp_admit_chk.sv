@@ -16,7 +16,6 @@ module kp_admit_chk #(
     input logic [          CNT_W-1:0] ad_carve_port_used_s2,
     input logic [          CNT_W-1:0] ad_occ_all_s2,
     input logic [       NQ*CNT_W-1:0] ad_occ_all,
-    input logic [       NQ*CNT_W-1:0] ad_carve_used,
     input logic [NUM_PORTS*CNT_W-1:0] ad_carve_port_used,
     input logic                       lk_rel0_carve,
     input logic                       lk_rel1_carve,
@@ -106,18 +105,33 @@ module kp_admit_chk #(
     end
   end
 
-  // cells enqueued minus cells released per queue
+  // cells enqueued minus cells released per queue, all and carved
   int shadow[NQ];
+  int carve_shadow[NQ];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int q = 0; q < NQ; q++) shadow[q] <= 0;
+      for (int q = 0; q < NQ; q++) begin
+        shadow[q] <= 0;
+        carve_shadow[q] <= 0;
+      end
     end else begin
       for (int q = 0; q < NQ; q++) begin
         shadow[q] <= shadow[q] + ((ad_charge_s2 && (int'(ad_qid_s2) == q)) ? int'(ad_cells_s2) : 0) -
             released_q[q] - carve_released_q[q];
+        carve_shadow[q] <= carve_shadow[q] +
+            ((ad_charge_carve && (int'(ad_qid_s2) == q)) ? int'(ad_cells_s2) : 0) - carve_released_q[q];
       end
     end
+  end
+
+  // The design keeps no carve count by queue. It is the whole occupancy less
+  // the pool occupancy, taken here as a signed difference so a wrap shows.
+  int carve_used_q[NQ];
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++)
+      carve_used_q[q] = int'(ad_occ_all[q*CNT_W+:CNT_W]) - int'(ad_occ[q*CNT_W+:CNT_W]);
   end
 
   // a counted release is never empty
@@ -141,7 +155,7 @@ module kp_admit_chk #(
       shared_sum += int'(ad_shared_used[q*CNT_W+:CNT_W]);
       occ_sum += int'(ad_occ_all[q*CNT_W+:CNT_W]);
       hdrm_sum[q/PRIOS] += int'(ad_hdrm_used[q*CNT_W+:CNT_W]);
-      carve_sum[q/PRIOS] += int'(ad_carve_used[q*CNT_W+:CNT_W]);
+      carve_sum[q/PRIOS] += carve_used_q[q];
     end
   end
 
@@ -264,7 +278,6 @@ module kp_admit_chk #(
     wire [CNT_W-1:0] headroom_used = ad_hdrm_used[q*CNT_W+:CNT_W];
     wire [CNT_W-1:0] occ = ad_occ[q*CNT_W+:CNT_W];
     wire [CNT_W-1:0] occ_all = ad_occ_all[q*CNT_W+:CNT_W];
-    wire [CNT_W-1:0] carve_used = ad_carve_used[q*CNT_W+:CNT_W];
     wire [COUNT_W-1:0] released = COUNT_W'(released_q[q]);
     wire [CELLS_W-1:0] charged = (ad_charge_s2 && (int'(ad_qid_s2) == q)) ? ad_cells_s2 : '0;
 
@@ -275,14 +288,17 @@ module kp_admit_chk #(
 
     a_occ_all_pools :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
-        int'(occ_all) == int'(floor_used) + int'(shared_used) + int'(headroom_used) + int'(carve_used));
+        int'(occ_all) == int'(floor_used) + int'(shared_used) + int'(headroom_used) + carve_used_q[q]);
 
     a_occ_shadow :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) int'(occ_all) == shadow[q]);
 
     a_carve_release :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
-        carve_released_q[q] <= int'(carve_used));
+        carve_released_q[q] <= carve_used_q[q]);
+
+    a_carve_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) carve_used_q[q] == carve_shadow[q]);
 
     // counters never wrap
     a_no_underflow :
@@ -312,7 +328,6 @@ bind kp_admit kp_admit_chk #(
     .ad_carve_port_used_s2 (ad_carve_port_used_s2),
     .ad_occ_all_s2         (ad_occ_all_s2),
     .ad_occ_all            (ad_occ_all),
-    .ad_carve_used         (ad_carve_used),
     .ad_carve_port_used    (ad_carve_port_used),
     .lk_rel0_carve         (lk_rel0_carve),
     .lk_rel1_carve         (lk_rel1_carve),

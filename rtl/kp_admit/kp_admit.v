@@ -128,7 +128,6 @@ module kp_admit (
   wire [NUM_PORTS*CNT_W-1:0] ad_hdrm_port_used;
   wire [NQ*CNT_W-1:0] ad_floor_used_rel;
   wire [NQ*CNT_W-1:0] ad_hdrm_used_rel;
-  wire [NQ*CNT_W-1:0] ad_carve_used;
   // verilator lint_on UNUSEDSIGNAL
   wire [NQ*CNT_W-1:0] ad_shared_used;
   wire [NQ*CNT_W-1:0] ad_occ;
@@ -506,7 +505,6 @@ module kp_admit (
       .ad_hdrm_used(ad_hdrm_used),
       .ad_occ(ad_occ),
       .ad_occ_all(ad_occ_all),
-      .ad_carve_used(ad_carve_used),
       .ad_floor_used_rel(ad_floor_used_rel),
       .ad_shared_used_rel(ad_shared_used_rel),
       .ad_hdrm_used_rel(ad_hdrm_used_rel),

@@ -27,7 +27,6 @@ module kp_admit_queue (
     ad_hdrm_used,
     ad_occ,
     ad_occ_all,
-    ad_carve_used,
     ad_floor_used_rel,
     ad_shared_used_rel,
     ad_hdrm_used_rel,
@@ -85,7 +84,6 @@ module kp_admit_queue (
   output wire [NQ*CNT_W-1:0] ad_hdrm_used;
   output wire [NQ*CNT_W-1:0] ad_occ;
   output wire [NQ*CNT_W-1:0] ad_occ_all;
-  output wire [NQ*CNT_W-1:0] ad_carve_used;
   output wire [NQ*CNT_W-1:0] ad_floor_used_rel;
   output wire [NQ*CNT_W-1:0] ad_shared_used_rel;
   output wire [NQ*CNT_W-1:0] ad_hdrm_used_rel;
@@ -130,7 +128,6 @@ module kp_admit_queue (
       reg [CNT_W-1:0] headroom_used;
       reg [CNT_W-1:0] occ;
       reg [CNT_W-1:0] occ_all;
-      reg [CNT_W-1:0] carve_used;
       wire headroom_nonzero = |headroom_used;
 
       // verilator lint_off UNUSEDSIGNAL
@@ -144,7 +141,6 @@ module kp_admit_queue (
       wire [CNT_W-1:0] occ_rel = occ - {{(CNT_W - COUNT_W) {1'b0}}, count};
       wire [CNT_W-1:0] occ_all_rel = occ_all - {{(CNT_W - COUNT_W) {1'b0}}, count} -
           {{(CNT_W - COUNT_W) {1'b0}}, carve_count};
-      wire [CNT_W-1:0] carve_used_rel = carve_used - {{(CNT_W - COUNT_W) {1'b0}}, carve_count};
       wire [CNT_W-1:0] shared_left = headroom_used + shared_used - {{(CNT_W - COUNT_W) {1'b0}}, count};
       wire touch = (count != {COUNT_W{1'b0}}) || (carve_count != {COUNT_W{1'b0}}) || (mine && ad_charge_s2);
       wire gclk;
@@ -187,14 +183,12 @@ module kp_admit_queue (
           headroom_used <= {CNT_W{1'b0}};
           occ           <= {CNT_W{1'b0}};
           occ_all       <= {CNT_W{1'b0}};
-          carve_used    <= {CNT_W{1'b0}};
         end else begin
           floor_used    <= (mine && ad_charge_pool) ? ad_floor_used_chg : floor_used_rel;
           shared_used   <= (mine && ad_charge_shared) ? ad_shared_used_chg : shared_used_rel;
           headroom_used <= (mine && ad_charge_hdrm) ? ad_hdrm_used_chg : headroom_used_rel;
           occ           <= (mine && ad_charge_pool) ? ad_occ_chg : occ_rel;
           occ_all       <= (mine && ad_charge_s2) ? ad_occ_all_chg : occ_all_rel;
-          carve_used    <= (mine && ad_charge_carve) ? carve_used_rel + ad_cells_wide : carve_used_rel;
         end
       end
 
@@ -203,7 +197,6 @@ module kp_admit_queue (
       assign ad_hdrm_used[q*CNT_W+:CNT_W] = headroom_used;
       assign ad_occ[q*CNT_W+:CNT_W] = occ;
       assign ad_occ_all[q*CNT_W+:CNT_W] = occ_all;
-      assign ad_carve_used[q*CNT_W+:CNT_W] = carve_used;
       assign ad_pp_hdrm_nz[q] = headroom_nonzero;
     end
   endgenerate
