@@ -598,8 +598,10 @@ class AdmissionBench:
         return (fu, su, hu, hpu, int(admit.ad_shared_total.value))
 
     def read_carve(self):
-        counters = self.dut.u_admit.u_queue
-        return [int(counters.g_queue[q].carve_used.value) for q in range(self.nq)]
+        # no carve register by queue, so it is the whole occupancy less the pool one
+        occ = field_list(int(self.dut.ad_pp_occ.value), 15, self.nq)
+        occ_all = field_list(int(self.dut.ad_pp_occ_all.value), 15, self.nq)
+        return [whole - pool for whole, pool in zip(occ_all, occ)]
 
 
 # release plans
