@@ -1,6 +1,7 @@
 module kp_csr_regs_chk #(
     parameter int NUM_PORTS = 1,
-    parameter int NQ = 8
+    parameter int NQ = 8,
+    parameter int CARVE_W = 14
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -28,7 +29,7 @@ module kp_csr_regs_chk #(
     input logic [NUM_PORTS*48-1:0] cs_mac_addr,
     input logic [   NUM_PORTS-1:0] cs_mac_set,
     input logic [   NUM_PORTS-1:0] cs_telem_en,
-    input logic [NUM_PORTS*14-1:0] carve_shadow,
+    input logic [NUM_PORTS*CARVE_W-1:0] carve_shadow,
     input logic [NUM_PORTS*15-1:0] cs_carve
 );
 
@@ -115,9 +116,8 @@ module kp_csr_regs_chk #(
     // the own-address flag moves with the address it describes
     // the active carve is the shadow of the commit, zero-extended to a cell count
     a_carve_copies :
-    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) commit_q |=> cs_carve[port*15+:15] == {
-      1'b0, $past(carve_shadow[port*14+:14])
-    });
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) commit_q |=> cs_carve[port*15+:15] ==
+        15'($past(carve_shadow[port*CARVE_W+:CARVE_W])));
 
     a_mac_set :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
@@ -150,7 +150,8 @@ endmodule
 
 bind kp_csr_regs kp_csr_regs_chk #(
     .NUM_PORTS(NUM_PORTS),
-    .NQ(NQ)
+    .NQ(NQ),
+    .CARVE_W(KP_CARVE_W)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -9,6 +9,7 @@ localparam KP_ROW_W = 11;
 localparam KP_CELL_IDX_W = 14;
 localparam KP_NUM_CELLS = 16384;
 localparam KP_CNT_W = 15;
+localparam KP_CARVE_W = 14;
 localparam KP_ECC_LANES = 8;
 localparam KP_BANK_WORD_W = 576;
 

@@ -93,7 +93,6 @@ module kp_csr_regs (
   localparam TICK_W = 16;
   localparam PCP_MAP_W = KP_PRIOS * KP_PRIO_W;
   localparam DSCP_REGS = 8;
-  localparam CARVE_W = 14;
   localparam [KP_PFC_RX_RATE_W-1:0] PFC_RX_RATE_RST = (NUM_PORTS == 1) ?
       KP_RST_PFC_RX_RATE_KP1[KP_PFC_RX_RATE_W-1:0] : KP_RST_PFC_RX_RATE_KP4[KP_PFC_RX_RATE_W-1:0];
   localparam [DATA_W-1:0] ID_VALUE = 32'h4B50_0000 | NUM_PORTS;
@@ -450,7 +449,7 @@ module kp_csr_regs (
   wire [NUM_PORTS*DATA_W-1:0] port_rdata;
   wire [NQ-1:0] stuck_status;
   wire [NQ*DATA_W-1:0] queue_rdata;
-  wire [NUM_PORTS*CARVE_W-1:0] carve_shadow;
+  wire [NUM_PORTS*KP_CARVE_W-1:0] carve_shadow;
 
   genvar p;
   generate
@@ -482,8 +481,8 @@ module kp_csr_regs (
       reg [REFRESH_W-1:0] refresh_q;
       reg [KP_CNT_W-1:0] headroom_sh_q;
       reg [KP_CNT_W-1:0] headroom_q;
-      reg [CARVE_W-1:0] carve_sh_q;
-      reg [CARVE_W-1:0] carve_q;
+      reg [KP_CARVE_W-1:0] carve_sh_q;
+      reg [KP_CARVE_W-1:0] carve_q;
       reg [DSCP_REGS*PCP_MAP_W-1:0] dscp_map_q;
       reg [KP_PRIOS-1:0] pfc_rx_en_q;
       reg [KP_PFC_RX_RATE_W-1:0] pfc_rx_rate_q;
@@ -516,7 +515,7 @@ module kp_csr_regs (
           pause_quanta_q <= KP_RST_PAUSE_QUANTA[15:0];
           refresh_q <= KP_RST_REFRESH[REFRESH_W-1:0];
           headroom_sh_q <= {KP_CNT_W{1'b0}};
-          carve_sh_q <= {CARVE_W{1'b0}};
+          carve_sh_q <= {KP_CARVE_W{1'b0}};
           pfc_rx_en_q <= {KP_PRIOS{1'b0}};
           pfc_rx_rate_q <= PFC_RX_RATE_RST;
           pfc_rx_limit_q <= {KP_PFC_RX_LIMIT_W{1'b0}};
@@ -554,7 +553,7 @@ module kp_csr_regs (
             pfc_rx_limit_q <= (pfc_rx_limit_q & wr_keep[KP_PFC_RX_LIMIT_W-1:0]) |
                 wr_set[KP_PFC_RX_LIMIT_W-1:0];
             P_TELEM: telem_en_q <= (telem_en_q & wr_keep[0]) | wr_set[0];
-            P_CARVE: carve_sh_q <= (carve_sh_q & wr_keep[CARVE_W-1:0]) | wr_set[CARVE_W-1:0];
+            P_CARVE: carve_sh_q <= (carve_sh_q & wr_keep[KP_CARVE_W-1:0]) | wr_set[KP_CARVE_W-1:0];
             default: begin
               for (d = 0; d < DSCP_REGS; d = d + 1) begin
                 if (wr_word == P_DSCP_MAP + d[4:0]) begin
@@ -569,7 +568,7 @@ module kp_csr_regs (
       always @(posedge active_clk or negedge rst_n) begin
         if (!rst_n) begin
           headroom_q <= {KP_CNT_W{1'b0}};
-          carve_q <= {CARVE_W{1'b0}};
+          carve_q <= {KP_CARVE_W{1'b0}};
         end else begin
           headroom_q <= headroom_sh_q;
           carve_q <= carve_sh_q;
@@ -620,8 +619,8 @@ module kp_csr_regs (
           P_PFC_RX_PAUSE: rdata[KP_PRIOS-1:0] = pr_pause[p*KP_PRIOS+:KP_PRIOS];
           P_PFC_RX_STUCK: rdata[KP_PRIOS-1:0] = stuck_status[p*KP_PRIOS+:KP_PRIOS];
           P_TELEM: rdata[0] = telem_en_q;
-          P_CARVE: rdata[CARVE_W-1:0] = carve_shadow[p*CARVE_W+:CARVE_W];
-          P_CARVE_USED: rdata[CARVE_W-1:0] = carve_port_used[p*KP_CNT_W+:CARVE_W];
+          P_CARVE: rdata[KP_CARVE_W-1:0] = carve_shadow[p*KP_CARVE_W+:KP_CARVE_W];
+          P_CARVE_USED: rdata[KP_CARVE_W-1:0] = carve_port_used[p*KP_CNT_W+:KP_CARVE_W];
           default: rdata[PCP_MAP_W-1:0] = dscp_map_q[rd_word[2:0]*PCP_MAP_W+:PCP_MAP_W];
         endcase
       end
@@ -641,8 +640,8 @@ module kp_csr_regs (
       assign cs_pause_quanta[p*16+:16] = pause_quanta_q;
       assign cs_refresh[p*REFRESH_W+:REFRESH_W] = refresh_q;
       assign cs_headroom[p*KP_CNT_W+:KP_CNT_W] = headroom_q;
-      assign cs_carve[p*KP_CNT_W+:KP_CNT_W] = {{(KP_CNT_W - CARVE_W) {1'b0}}, carve_q};
-      assign carve_shadow[p*CARVE_W+:CARVE_W] = carve_sh_q;
+      assign cs_carve[p*KP_CNT_W+:KP_CNT_W] = {{(KP_CNT_W - KP_CARVE_W) {1'b0}}, carve_q};
+      assign carve_shadow[p*KP_CARVE_W+:KP_CARVE_W] = carve_sh_q;
       assign cs_pfc_rx_en[p*KP_PRIOS+:KP_PRIOS] = pfc_rx_en_q;
       assign cs_pfc_rx_rate[p*KP_PFC_RX_RATE_W+:KP_PFC_RX_RATE_W] = pfc_rx_rate_q;
       assign cs_pfc_rx_limit[p*KP_PFC_RX_LIMIT_W+:KP_PFC_RX_LIMIT_W] = pfc_rx_limit_q;
