@@ -15,8 +15,13 @@ module kp_link_dram (
     dr_busy
 );
 
+  // verilator lint_off UNUSEDPARAM
+  `include "kp_params.vh"
+  `include "kp_records.vh"
+  // verilator lint_on UNUSEDPARAM
+
   parameter ROWS = 2048;
-  parameter WORD_W = 124;
+  parameter WORD_W = KP_CELL_IDX_W + KP_PD_W;
   parameter BUF_DEPTH = 4;
 
   localparam ROW_W = $clog2(ROWS);
