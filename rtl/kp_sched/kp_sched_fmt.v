@@ -139,8 +139,17 @@ module kp_sched_fmt (
 
   wire sc_hold_flush = sc_hold_valid_s1 && (bf_out_valid || sc_hold_last_s1);
   wire sc_hold_ecc_next = (!sc_in_first && sc_hold_ecc_s1) || bf_out_ecc_err;
+  wire sc_flag_clk;
 
-  always @(posedge clk or negedge rst_n) begin
+  // hold flags, clocked on a load or a flush
+  kp_clock_gate u_flag_gate (
+    .clk(clk),
+    .gate_en(sc_in_load || sc_hold_flush),
+    .test_en(scan_en),
+    .gate_clk(sc_flag_clk)
+  );
+
+  always @(posedge sc_flag_clk or negedge rst_n) begin
     if (!rst_n) begin
       sc_hold_valid_s1 <= 1'b0;
       sc_hold_last_s1 <= 1'b0;
