@@ -52,20 +52,33 @@ module kp_link_rel (
   reg [KP_QID_W-1:0] rel_qid_q;
   reg [CC_W-1:0] rel_cells_q;
   reg rel_carve_q;
+  wire rel_clk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_valid_q <= 1'b0;
+    end else begin
+      rel_valid_q <= rl_add_valid;
+    end
+  end
+
+  // release fields, clocked only on a release
+  kp_clock_gate u_rel_gate (
+      .clk(clk),
+      .gate_en(rl_add_valid),
+      .test_en(scan_en),
+      .gate_clk(rel_clk)
+  );
+
+  always @(posedge rel_clk or negedge rst_n) begin
+    if (!rst_n) begin
       rel_qid_q   <= {KP_QID_W{1'b0}};
       rel_cells_q <= {CC_W{1'b0}};
       rel_carve_q <= 1'b0;
-    end else begin
-      rel_valid_q <= rl_add_valid;
-      if (rl_add_valid) begin
-        rel_qid_q   <= rl_add_qid;
-        rel_cells_q <= rl_add_cells;
-        rel_carve_q <= rl_add_carve;
-      end
+    end else if (rl_add_valid) begin
+      rel_qid_q   <= rl_add_qid;
+      rel_cells_q <= rl_add_cells;
+      rel_carve_q <= rl_add_carve;
     end
   end
 
