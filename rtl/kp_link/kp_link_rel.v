@@ -75,7 +75,7 @@ module kp_link_rel (
       rel_qid_q   <= {KP_QID_W{1'b0}};
       rel_cells_q <= {CC_W{1'b0}};
       rel_carve_q <= 1'b0;
-    end else if (rl_add_valid) begin
+    end else begin
       rel_qid_q   <= rl_add_qid;
       rel_cells_q <= rl_add_cells;
       rel_carve_q <= rl_add_carve;
