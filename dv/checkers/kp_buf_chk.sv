@@ -12,6 +12,7 @@ module kp_buf_chk (
     input logic [7:0] bf_ac_read,
     input logic [7:0] bf_bank_sleep,
     input logic [7:0] bf_bank_awake,
+    input logic [7:0] bf_wr_awake,
     input logic       bf_busy,
     input logic       bf_ev_ecc_corr,
     input logic       bf_ev_ecc_uncorr,
@@ -83,6 +84,10 @@ module kp_buf_chk (
   a_wake_time :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) bf_bank_awake == ~slept_any);
 
+  // the write bank choice reads the awake flags from a register formed a cycle ahead
+  a_write_awake_view :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) bf_wr_awake == bf_bank_awake);
+
   a_asleep_not_awake :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) (bf_bank_sleep & bf_bank_awake) == 8'd0);
 
@@ -141,6 +146,7 @@ bind kp_buf kp_buf_chk u_chk (
     .bf_ac_read      (bf_ac_read),
     .bf_bank_sleep   (bf_bank_sleep),
     .bf_bank_awake   (bf_bank_awake),
+    .bf_wr_awake     (bf_wr_awake),
     .bf_busy         (bf_busy),
     .bf_ev_ecc_corr  (bf_ev_ecc_corr),
     .bf_ev_ecc_uncorr(bf_ev_ecc_uncorr),

@@ -15,7 +15,7 @@ module kp_buf_wr_chk #(
     input logic [NUM_PORTS-1:0] lk_port_rej,
     input logic [          7:0] lk_fl_avail,
     input logic [          7:0] lk_bank_free_nz,
-    input logic [          7:0] bf_bank_awake,
+    input logic [          7:0] bf_wr_awake,
     input logic                 bf_rq_valid_s0,
     input logic [          2:0] bf_rq_bank_s0,
     input logic                 bf_rq_waited_s0,
@@ -32,7 +32,7 @@ module kp_buf_wr_chk #(
   logic       pressure;
 
   assign wr_bank = bf_wr_bank;
-  assign cand = bf_bank_awake & lk_fl_avail;
+  assign cand = bf_wr_awake & lk_fl_avail;
   assign below = (8'd1 << wr_bank) - 8'd1;
   assign pressure = bf_fifo_count >= 5'd8;
 
@@ -119,7 +119,7 @@ bind kp_buf_wr kp_buf_wr_chk #(
     .lk_port_rej    (lk_port_rej),
     .lk_fl_avail    (lk_fl_avail),
     .lk_bank_free_nz(lk_bank_free_nz),
-    .bf_bank_awake  (bf_bank_awake),
+    .bf_wr_awake    (bf_wr_awake),
     .bf_rq_valid_s0 (bf_rq_valid_s0),
     .bf_rq_bank_s0  (bf_rq_bank_s0),
     .bf_rq_waited_s0(bf_rq_waited_s0),

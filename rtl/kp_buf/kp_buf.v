@@ -123,6 +123,7 @@ module kp_buf (
   wire [KP_RS_W-1:0] bf_rd_side;
   wire [KP_BANKS*KP_BANK_WORD_W-1:0] bf_bank_rdata;
   wire bf_out_busy;
+  wire [KP_BANKS-1:0] bf_wr_awake;
 
   // write stage
   kp_buf_wr #(
@@ -142,7 +143,7 @@ module kp_buf (
       .lk_fl_avail(lk_fl_avail),
       .lk_fl_head(lk_fl_head),
       .lk_bank_free_nz(lk_bank_free_nz),
-      .bf_bank_awake(bf_bank_awake),
+      .bf_wr_awake(bf_wr_awake),
       .bf_rq_valid_s0(bf_rq_valid_s0),
       .bf_rq_bank_s0(bf_rq_bank_s0),
       .bf_rq_waited_s0(bf_rq_waited_s0),
@@ -279,7 +280,9 @@ module kp_buf (
 
   assign bf_traffic = (|ig_busy) || ig_cell_valid || !bf_fifo_empty || bf_ws_valid_s1;
 
-  kp_buf_sleep u_sleep (
+  kp_buf_sleep #(
+      .WAKE_CYCLES(WAKE_CYCLES)
+  ) u_sleep (
       .clk(clk),
       .rst_n(rst_n),
       .cs_sleep_en(cs_sleep_en),
@@ -289,7 +292,8 @@ module kp_buf (
       .lk_bank_free_nz(lk_bank_free_nz),
       .bf_traffic(bf_traffic),
       .bf_bank_use(bf_bank_write | bf_bank_read | bf_ac_write | bf_ac_read),
-      .bf_bank_sleep(bf_bank_sleep)
+      .bf_bank_sleep(bf_bank_sleep),
+      .bf_wr_awake(bf_wr_awake)
   );
 
   assign bf_busy = !bf_fifo_empty || bf_ws_valid_s1 || (|bf_ac_write) || bf_rq_valid_s0 || bf_out_busy;

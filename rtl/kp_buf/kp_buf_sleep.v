@@ -8,8 +8,11 @@ module kp_buf_sleep (
     lk_bank_free_nz,
     bf_traffic,
     bf_bank_use,
-    bf_bank_sleep
+    bf_bank_sleep,
+    bf_wr_awake
 );
+
+  parameter WAKE_CYCLES = 4;
 
   `include "kp_params.vh"
 
@@ -28,6 +31,7 @@ module kp_buf_sleep (
   input wire [KP_BANKS-1:0] bf_bank_use;
 
   output wire [KP_BANKS-1:0] bf_bank_sleep;
+  output wire [KP_BANKS-1:0] bf_wr_awake;
 
   reg [KP_BANKS-1:0] bf_sleep_q;
 
@@ -147,5 +151,30 @@ module kp_buf_sleep (
   end
 
   assign bf_bank_sleep = bf_sleep_q;
+
+  // awake flags for the write bank choice
+  // The choice reads this register, not the sleep register, which loads every
+  // register of the pointer memories. The register is formed from the next
+  // sleep state and WAKE_CYCLES of sleep history, as the RAM wrapper counts, so
+  // it equals the awake flags of the banks in every cycle.
+  reg [KP_BANKS-1:0] bf_wr_awake_q;
+
+  generate
+    for (bank = 0; bank < KP_BANKS; bank = bank + 1) begin : g_awake
+      reg [WAKE_CYCLES-2:0] bf_slept_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bf_slept_q <= {(WAKE_CYCLES - 1) {1'b0}};
+          bf_wr_awake_q[bank] <= 1'b1;
+        end else begin
+          bf_slept_q <= {bf_slept_q[WAKE_CYCLES-3:0], bf_sleep_q[bank]};
+          bf_wr_awake_q[bank] <= !bf_sleep_next[bank] && !bf_sleep_q[bank] && !(|bf_slept_q);
+        end
+      end
+    end
+  endgenerate
+
+  assign bf_wr_awake = bf_wr_awake_q;
 
 endmodule

@@ -13,7 +13,7 @@ module kp_buf_wr (
     lk_fl_avail,
     lk_fl_head,
     lk_bank_free_nz,
-    bf_bank_awake,
+    bf_wr_awake,
     bf_rq_valid_s0,
     bf_rq_bank_s0,
     bf_rq_waited_s0,
@@ -67,7 +67,7 @@ module kp_buf_wr (
   input wire [KP_BANKS-1:0] lk_fl_avail;
   input wire [KP_BANKS*KP_ROW_W-1:0] lk_fl_head;
   input wire [KP_BANKS-1:0] lk_bank_free_nz;
-  input wire [KP_BANKS-1:0] bf_bank_awake;
+  input wire [KP_BANKS-1:0] bf_wr_awake;
 
   input wire bf_rq_valid_s0;
   input wire [KP_BANK_W-1:0] bf_rq_bank_s0;
@@ -206,7 +206,7 @@ module kp_buf_wr (
 
   assign bf_read_mask = bf_rq_valid_s0 ? ({{(KP_BANKS - 1) {1'b0}}, 1'b1} << bf_rq_bank_s0) :
       {KP_BANKS{1'b0}};
-  assign bf_cand = bf_bank_awake & lk_fl_avail;
+  assign bf_cand = bf_wr_awake & lk_fl_avail;
   assign bf_other = bf_cand & ~bf_read_mask;
   assign bf_take_other = |bf_other;
   assign bf_take_read = !bf_take_other && (|(bf_cand & bf_read_mask)) &&
