@@ -6,6 +6,7 @@ module kp_link_free_chk #(
     input logic rst_n,
     input logic fl_sleep,
     input logic fl_pop,
+    input logic fl_avail_next,
     input logic [$clog2(ROWS)-1:0] fl_head,
     input logic fl_push0_valid,
     input logic [$clog2(ROWS)-1:0] fl_push0_row,
@@ -91,6 +92,11 @@ module kp_link_free_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) !fl_parity_err);
 `endif
 
+  // the head flag formed ahead for the write bank choice matches the head cache
+  a_avail_next :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      1'b1 |=> (head_count_q != '0) == $past(fl_avail_next));
+
   a_head_bound :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) head_count_q <= 2'd2);
 
@@ -112,6 +118,7 @@ bind kp_link_free kp_link_free_chk #(
     .rst_n(rst_n),
     .fl_sleep(fl_sleep),
     .fl_pop(fl_pop),
+    .fl_avail_next(fl_avail_next),
     .fl_head(fl_head),
     .fl_push0_valid(fl_push0_valid),
     .fl_push0_row(fl_push0_row),

@@ -546,7 +546,7 @@ module kp_link (
   );
 
   // per-bank free lists and link rams
-  wire [BANKS-1:0] fl_avail;
+  wire [BANKS-1:0] fl_avail_next;
   wire [BANKS-1:0] fl_parity_err;
   wire [BANKS-1:0] fl_busy;
   wire [BANKS-1:0] lr_parity_err;
@@ -568,7 +568,7 @@ module kp_link (
           .fl_push0_row(bf_rd_cell[ROW_W-1:0]),
           .fl_push1_valid(rb_free_valid && (rb_bank == b)),
           .fl_push1_row(rb_free_cell[ROW_W-1:0]),
-          .fl_avail(fl_avail[b]),
+          .fl_avail_next(fl_avail_next[b]),
           .fl_head(lk_fl_head[b*ROW_W+:ROW_W]),
           .fl_push1_room(fl_room[b]),
           .fl_live(lk_bank_live[b]),
@@ -610,16 +610,25 @@ module kp_link (
   // the link writes of arriving cells fill the link write buffer of their bank,
   // and a full buffer refuses rollback reads, so new cells avoid the bank the
   // rollback reads while another awake bank has a free cell
-  reg [BANKS-1:0] rb_steer_q;
+  // The flags are registered from the next state of the free lists, so that the
+  // write bank choice starts from registers. The test for another awake bank
+  // takes the banks awake in the cycle before the flags are used. At a wake or a
+  // sleep that can hold a cell for a cycle but never sends it to a bank that is
+  // not awake, because the buffer masks the flags with its own register of the
+  // banks awake in their cycle.
+  reg [BANKS-1:0] lk_fl_avail_q;
+  wire [BANKS-1:0] steer_free = fl_avail_next & ~rb_link_en;
+  wire steer_other = |(steer_free & bf_bank_awake);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rb_steer_q <= {BANKS{1'b0}};
+      lk_fl_avail_q <= {BANKS{1'b0}};
     end else begin
-      rb_steer_q <= rb_link_en;
+      lk_fl_avail_q <= steer_other ? steer_free : fl_avail_next;
     end
   end
-  wire steer_other = |(fl_avail & bf_bank_awake & ~rb_steer_q);
-  assign lk_fl_avail = steer_other ? fl_avail & ~rb_steer_q : fl_avail;
+
+  assign lk_fl_avail = lk_fl_avail_q;
 
   // cell counters
   reg [KP_CNT_W-1:0] used_q;

@@ -9,7 +9,7 @@ module kp_link_free (
     fl_push0_row,
     fl_push1_valid,
     fl_push1_row,
-    fl_avail,
+    fl_avail_next,
     fl_head,
     fl_push1_room,
     fl_live,
@@ -44,7 +44,7 @@ module kp_link_free (
   input wire [ROW_W-1:0] fl_push0_row;
   input wire fl_push1_valid;
   input wire [ROW_W-1:0] fl_push1_row;
-  output wire fl_avail;
+  output wire fl_avail_next;
   output wire [ROW_W-1:0] fl_head;
   output wire fl_push1_room;
   output wire fl_live;
@@ -226,7 +226,14 @@ module kp_link_free (
     end
   end
 
-  assign fl_avail = head_count_q != {HC_W{1'b0}};
+  // The head cache holds a row in the next cycle if it keeps one after the pop
+  // or takes one in. Both cases are formed from the registers, so the late pop
+  // only picks one.
+  wire refill = take_read || push_nonempty || bump_left;
+  wire avail_popped = (head_count_q == HEAD_FULL) || refill;
+  wire avail_kept = (head_count_q != {HC_W{1'b0}}) || refill;
+  assign fl_avail_next = !fl_sleep && (fl_pop ? avail_popped : avail_kept);
+
   assign fl_head = head_q[0];
   assign fl_push1_room = room_q;
   assign fl_live = alloc_q != {CNT_W{1'b0}};
