@@ -93,9 +93,11 @@ module kp_link_free_chk #(
 `endif
 
   // the head flag formed ahead for the write bank choice matches the head cache
+  // The attempt starts only out of reset, because the synchronized reset rises at
+  // a clock edge that the registers still take as reset.
   a_avail_next :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
-      1'b1 |=> (head_count_q != '0) == $past(fl_avail_next));
+      rst_n |=> (head_count_q != '0) == $past(fl_avail_next));
 
   a_head_bound :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) head_count_q <= 2'd2);
