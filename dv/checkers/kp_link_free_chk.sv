@@ -7,6 +7,7 @@ module kp_link_free_chk #(
     input logic fl_sleep,
     input logic fl_pop,
     input logic fl_avail_next,
+    input logic fl_free_nz,
     input logic [$clog2(ROWS)-1:0] fl_head,
     input logic fl_push0_valid,
     input logic [$clog2(ROWS)-1:0] fl_push0_row,
@@ -99,6 +100,9 @@ module kp_link_free_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
       rst_n |=> (head_count_q != '0) == $past(fl_avail_next));
 
+  a_free_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) fl_free_nz == (32'(alloc_q) != ROWS));
+
   a_head_bound :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) head_count_q <= 2'd2);
 
@@ -121,6 +125,7 @@ bind kp_link_free kp_link_free_chk #(
     .fl_sleep(fl_sleep),
     .fl_pop(fl_pop),
     .fl_avail_next(fl_avail_next),
+    .fl_free_nz(fl_free_nz),
     .fl_head(fl_head),
     .fl_push0_valid(fl_push0_valid),
     .fl_push0_row(fl_push0_row),

@@ -63,6 +63,7 @@ module kp_link_free (
   reg read_pending_q;
   reg [CNT_W-1:0] alloc_q;
   reg room_q;
+  reg free_nz_q;
   reg parity_err_q;
 
   wire [RAM_W-1:0] ram_rdata;
@@ -188,6 +189,12 @@ module kp_link_free (
                               | ({CNT_W{alloc_same}} & alloc_q)
                               | ({CNT_W{alloc_down1}} & (alloc_q - 1'b1))
                               | ({CNT_W{alloc_down2}} & (alloc_q - {{(CNT_W - 2) {1'b0}}, 2'd2}));
+
+  // The free flag starts the write stage's no-free test, so it is registered
+  // from the same picks and not compared after the count.
+  wire free_nz_next = (alloc_up && (alloc_q != ROWS_CNT - 1'b1)) || (alloc_same && (alloc_q != ROWS_CNT))
+                   || alloc_down1 || alloc_down2;
+
   wire [CNT_W-1:0] stack_next = ({CNT_W{ram_write}} & (stack_count_q + 1'b1))
                               | ({CNT_W{ram_read}} & (stack_count_q - 1'b1))
                               | ({CNT_W{!ram_write && !ram_read}} & stack_count_q);
@@ -201,6 +208,7 @@ module kp_link_free (
       read_pending_q <= 1'b0;
       alloc_q <= {CNT_W{1'b0}};
       room_q <= 1'b1;
+      free_nz_q <= 1'b1;
       parity_err_q <= 1'b0;
     end else if (fl_sleep) begin
       head_count_q <= {HC_W{1'b0}};
@@ -221,6 +229,7 @@ module kp_link_free (
       end
       read_pending_q <= ram_read;
       alloc_q <= alloc_next;
+      free_nz_q <= free_nz_next;
       room_q <= push_next_room;
       parity_err_q <= read_pending_q && ^ram_rdata;
     end
@@ -237,7 +246,7 @@ module kp_link_free (
   assign fl_head = head_q[0];
   assign fl_push1_room = room_q;
   assign fl_live = alloc_q != {CNT_W{1'b0}};
-  assign fl_free_nz = alloc_q != ROWS_CNT;
+  assign fl_free_nz = free_nz_q;
   assign fl_parity_err = parity_err_q;
   assign fl_busy = push_nonempty || read_pending_q;
 
