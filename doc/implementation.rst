@@ -238,10 +238,34 @@ Push buffer room       The push buffer's count and its room flag are formed for 
                        pick one.
 Bank awake flags       Each bank's awake flag comes from the RAM wrapper's own wake
 (``kp_ram_sp``)        timer, as a register set from the next count and gated by the
-                       sleep state, so the write bank pick starts one gate after two
-                       registers. The buffer unit keeps no timer of its own. The
-                       checkers assert the wake time from a history of the sleep
-                       state.
+                       sleep state. The checkers assert the wake time from a history of
+                       the sleep state.
+Write bank choice      The choice takes its candidates from two registers formed a
+(``kp_buf_sleep``,     cycle ahead, not through the sleep register, whose fan-out
+``kp_buf_wr``,         reaches every register of the pointer memories. The sleep unit
+``kp_link``,           registers the next cycle's awake flags from the next sleep state
+``kp_link_free``)      and three cycles of sleep history, which spans the wake time as
+                       the RAM wrapper counts it. Each free list forms whether its head
+                       cache holds a row in the next cycle, for a cycle with a pop and
+                       one without, and the link unit registers the steered flags from
+                       these. Each free list also registers its free flag from the picks
+                       of its allocated count, because the flag starts the no-free test,
+                       which reaches the link write buffers through the write result.
+                       The read mask, the FIFO pressure and the port reject stay live,
+                       and each comes from a register. A write never reaches a sleeping
+                       or waking bank, because the awake register of a cycle is formed
+                       from the sleep state of that cycle and of the four before it, so
+                       it is low in every cycle in which the bank is asleep or waking.
+                       The checker asserts that it equals the wrapper's awake flag in
+                       every cycle, and that every write goes to an awake bank. The
+                       steering's test for another awake bank takes the banks of the
+                       cycle before, so at a wake or a sleep the steering can act a
+                       cycle late or hold a cell in the write stage for a cycle. By the
+                       fan-out figure the room flag of bank 7's free list went from
+                       -7 ps to 867 ps in KP1 and has 691 ps in KP4, and the paths
+                       through the choice now start at the read request register, with
+                       549 ps (KP1) and 257 ps (KP4) at the link write buffers (``make
+                       synth-kp1``, ``make synth-kp4``).
 Read check             The SECDED syndrome of each lane is formed from the selected
 (``kp_buf_out``)       bank word and registered in stage 2 with the data bits, so
                        stage 3 corrects the data and forms the error flags from eight
