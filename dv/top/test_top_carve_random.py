@@ -5,19 +5,21 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from kp4env import PortsEnv
-from kpenv import packets, regs, watchdog
+from kpenv import HOST_BYTES, packets, regs, watchdog
 from kpmac import wire_record
-from kpmodel.model import ceil_div, parse_header
+from kpmodel import Meta
+from kpmodel.model import CAP_MARGIN, NUM_CELLS, ceil_div, parse_header
 
 SHARED_POOL = 9000
 FLOOR = 16
 ALPHA = 7
 # longer than a run, so that only the first CE arrival of a QP asks for a CNP
 CNP_INTERVAL = 4095
-# The sources hold while the model has more cells charged than this. With every port's frame in flight on top,
-# the shared pool never runs out and the cap is never near, so no pool or cap decision depends on when the host
-# read a cell.
+# In the mixed and fill phases the sources hold while the model has more cells charged than this. With every
+# port's frame in flight on top, the shared pool never runs out and the cap is never near, so no pool or cap
+# decision depends on when the host read a cell.
 CHARGE_LIMIT = 7000
+CAP_LIMIT = NUM_CELLS - CAP_MARGIN
 
 # Scheduling priority with a quantum of 0, which is never served. A carved packet scheduled there holds its
 # cells until the quantum is restored, so the carve check of its port has a known lower bound.
@@ -50,7 +52,7 @@ READ_KINDS = ("read", "read_limited", "read_bad_icrc", "read_fcs")
 CARVE_CHOICES = {1: (0, 24, 90, 300, 700), 4: (0, 18, 60, 200, 400)}
 
 CYCLES = {1: 150000, 4: 130000}
-PHASES = (("mixed", 40), ("fill", 35), ("quiet", 25))
+PHASES = (("mixed", 40), ("fill", 35), ("quiet", 25), ("exhaust", 8), ("overrun", 8))
 MIXED_CYCLES = (2000, 9000)
 FILL_CYCLES = (2000, 10000)
 COMMIT_PERIOD = (1500, 7000)
@@ -60,6 +62,31 @@ DECISION_CYCLES = {1: 64, 4: 1024}
 # a rollback reaches the carve by the third cycle after its verdict
 ROLLBACK_CYCLES = 3
 DRAIN_QUIET = 20000
+
+# stalled phases: the host reads nothing, so the model's pools are the block's
+STALLED_KINDS = {
+    "exhaust": (("read", 22), ("read_limited", 3), ("roce", 45), ("roce_override", 12), ("roce_limited", 6),
+                ("near_opcode", 6), ("unknown_qp", 2), ("read_unknown_qp", 2)),
+    "overrun": (("read", 60), ("read_limited", 10), ("roce", 15), ("roce_override", 5), ("roce_limited", 3),
+                ("near_opcode", 3), ("unknown_qp", 2), ("read_unknown_qp", 2)),
+    "cap": (("read", 25), ("roce", 45), ("roce_override", 15), ("near_opcode", 10), ("unknown_qp", 3),
+            ("read_unknown_qp", 2)),
+}
+# shared cells an exhaust or overrun phase may use on top of those charged at its start
+STALLED_POOL = {1: (150, 700), 4: (60, 300)}
+STALLED_CYCLES = {1: (2500, 6000), 4: (5000, 10000)}
+# a shared pool that no charge of the cap phase can fill, so the cap is the only check a frame can fail there
+CAP_POOL = 32767
+CAP_FRAME = 1600
+CAP_REORDER_FRAMES = 3
+CAP_CYCLES = 50000
+# cells of cap drops the cap phase asks for beyond those its first undecided frame leaves room for
+CAP_OVER = 400
+# wait before the cap drop counters decide the undecided frames left at the tails of the queues
+TAIL_WAIT = 600
+# lowers the model's charged cells while it decides a frame whose cap check may go either way, so that the
+# model admits it
+FORCED = 4 * NUM_CELLS
 
 
 def carve_used(model, port):
@@ -123,6 +150,10 @@ class Sources:
         self.weights = [weight for _, weight in KINDS]
         self.figures = dict.fromkeys(("exact fit", "one over", "aimed fit", "over the carve", "certain admit",
                                       "certain miss", "either way", "carve off", "frozen"), 0)
+        self.mode = None
+        self.pool_port = 0
+        self.lossy = [list(range(PARKED))] * env.num_ports
+        self.stalled_figures = dict.fromkeys(("drawn to fit", "drawn to miss", "no room", "frozen"), 0)
         for port in range(env.num_ports):
             env.driver.set_source(port, self._source(port))
             env.driver.gap[port] = self._gap
@@ -133,10 +164,18 @@ class Sources:
 
     def _source(self, port):
         def source(_port, cycle):
-            if not self.on or self.env.model.charged_total > CHARGE_LIMIT:
+            if not self.on:
                 return None
-            record = self.draw(port)
+            if self.mode is None:
+                if self.env.model.charged_total > CHARGE_LIMIT:
+                    return None
+                record = self.draw(port)
+            else:
+                record = self.draw_stalled(port)
+                if record is None:
+                    return None
             record.drawn = cycle
+            record.mode = self.mode
             return record
         return source
 
@@ -162,15 +201,18 @@ class Sources:
         return [(tpids[i], rng.randint(0, 7), rng.randint(1, 4000)) for i in range(count)]
 
     def shape(self, port):
-        """Tags, DSCP and IP version of a RoCEv2 frame whose received priority is never the parked one."""
+        """Tags, DSCP and IP version of a RoCEv2 frame whose received priority is never the parked one, and in a
+        stalled phase a lossy one without ECN."""
         rng = self.rng
-        prio = rng.randrange(PARKED)
+        prio = rng.choice(self.lossy[port]) if self.mode else rng.randrange(PARKED)
         trust = self.trust_dscp[port]
         tags = self.tags(least=0 if trust or prio == 0 else 1)
         dscp = 8 * prio + rng.randrange(8) if trust else rng.randrange(64)
         if tags:
             tpid, _, vid = tags[0]
             tags[0] = (tpid, rng.randrange(PARKED) if trust else prio, vid)
+        if self.mode:
+            return tags, dscp, rng.choice((4, 6)), 0
         return tags, dscp, rng.choice((4, 6)), 3 if rng.random() < 0.1 else 0
 
     def roce(self, port, qpn, opcode, length=None, least=0, bad_icrc=False):
@@ -178,7 +220,7 @@ class Sources:
         base = max(roce_base(opcode, ipv, len(tags)), 60, least)
         top = self.max_frame[port] - 4
         if length is None:
-            length = self.length(base, top)
+            length = self.cap_length(port, base) if self.mode == "cap" else self.length(base, top)
         self.psn += 1
         return roce_frame(qpn, opcode, min(max(length, base), top), self.psn, ipv, tags, ecn, dscp, bad_icrc)
 
@@ -289,6 +331,117 @@ class Sources:
         record.cells = cells
         return record
 
+    # stalled phases
+    def cap_length(self, port, base):
+        rng = self.rng
+        top = max(min(self.max_frame[port] - 4, CAP_FRAME), base)
+        if self.test.cap_near() and rng.random() < 0.6:
+            return max(base, rng.randint(61, 70))
+        return rng.randint(max(base, top - 400), top)
+
+    def stalled_read(self, port, kind):
+        """A READ response whose carve check has one outcome, or None. In an exhaust phase it always fits."""
+        rng = self.rng
+        test = self.test
+        figures = self.stalled_figures
+        carve = test.active_carve(port)
+        low, high = test.carve_window(port)
+        opcode = rng.choice(READ_OPCODES)
+        tags, dscp, ipv, ecn = self.shape(port)
+        base = max(roce_base(opcode, ipv, len(tags)), 60, 70 if kind == "read_limited" else 0)
+        top = min(self.max_frame[port] - 4, base + READ_PAYLOAD_MAX)
+        if self.mode == "cap":
+            top = max(min(top, CAP_FRAME), base)
+        smallest = ceil_div(base + 4, 64)
+        largest = (top + 4) // 64
+        room = carve - high
+        fit = self.mode == "exhaust" or port != self.pool_port and self.mode != "cap" or rng.random() < 0.35
+        if fit:
+            if room < smallest:
+                figures["no room"] += 1
+                return None
+            target = room if rng.random() < 0.3 else rng.randint(smallest, min(room, largest))
+        else:
+            start = max(carve - low + 1, smallest)
+            if start > largest:
+                return None
+            target = rng.randint(start, min(largest, start + rng.choice((0, 3, 40, largest))))
+        length = min(max(64 * target - 4 - rng.randint(0, 63), base), top)
+        qpn = QPN_LIMITED if kind == "read_limited" else rng.choice(QPNS_PLAIN + tuple(q for q, _ in QPNS_OVERRIDE))
+        self.psn += 1
+        frame = roce_frame(qpn, opcode, length, self.psn, ipv, tags, ecn, dscp)
+        cells = charge_of(frame)
+        if high + cells <= carve:
+            figures["drawn to fit"] += 1
+        elif low + cells > carve:
+            figures["drawn to miss"] += 1
+        else:
+            return None
+        if carve and low == high and high + cells in (carve, carve + 1):
+            self.figures["exact fit" if high + cells == carve else "one over"] += 1
+        return frame, cells
+
+    def other_frame(self, port, kind):
+        rng = self.rng
+        if kind == "read_unknown_qp":
+            return self.roce(port, UNKNOWN_QPN, rng.choice(READ_OPCODES))
+        if kind == "roce":
+            return self.roce(port, rng.choice(QPNS_PLAIN), rng.choice(ORDINARY_OPCODES))
+        if kind == "roce_override":
+            return self.roce(port, rng.choice(QPNS_OVERRIDE)[0], rng.choice(ORDINARY_OPCODES))
+        if kind == "roce_limited":
+            return self.roce(port, QPN_LIMITED, rng.choice(ORDINARY_OPCODES), least=70)
+        if kind == "near_opcode":
+            return self.roce(port, rng.choice(QPNS_PLAIN), rng.choice(NEAR_OPCODES))
+        return self.roce(port, UNKNOWN_QPN, 0x04)
+
+    def draw_stalled(self, port):
+        """A frame of a stalled phase. In an exhaust or overrun phase only the pool port sends frames that the
+        pool check decides, and the other ports send READ responses that fit their carve."""
+        rng = self.rng
+        test = self.test
+        if not self.lossy[port]:
+            return None
+        pool_port = self.mode == "cap" or port == self.pool_port
+        if not pool_port:
+            if test.frozen or test.active_carve(port) <= test.carve_window(port)[1]:
+                return None
+            kind = "read"
+        else:
+            names, weights = zip(*STALLED_KINDS[self.mode])
+            kind = rng.choices(names, weights)[0]
+        drawn = None
+        if kind in ("read", "read_limited"):
+            if test.frozen:
+                self.stalled_figures["frozen"] += 1
+            else:
+                drawn = self.stalled_read(port, kind)
+            if drawn is None and not pool_port:
+                return None
+            if drawn is None:
+                kind = "roce"
+        frame, cells = drawn or (self.other_frame(port, kind), None)
+        self.index += 1
+        kind = f"{self.mode} {kind}"
+        self.kinds[kind] = self.kinds.get(kind, 0) + 1
+        record = wire_record(packets.with_fcs(frame), port)
+        record.kind = kind
+        record.cells = cells
+        return record
+
+
+class CapDecision:
+    """A frame of the cap phase whose cap check may go either way, admitted by the model until the host or the
+    drop counters show the outcome taken."""
+
+    def __init__(self, record, charge, low, earlier):
+        self.record = record
+        self.outcome = record.outcome
+        self.charge = charge
+        self.low = low
+        self.earlier = earlier
+        self.admitted = None
+
 
 class CarveEnv(PortsEnv):
     """Both builds with the carved packets the block cannot have released, and the failed carved frames whose
@@ -300,6 +453,27 @@ class CarveEnv(PortsEnv):
         self.failed_carved = []
 
     def _model_receive(self, record):
+        test = self.test
+        model = self.model
+        stats = model.port_stats[record.port]
+        misses = stats["CARVE_MISS"]
+        mode = getattr(record, "mode", None)
+        low = test.cap_either_way(record) if mode == "cap" else None
+        if low is None:
+            self._receive_carved(record)
+        else:
+            model.charged_total -= FORCED
+            try:
+                self._receive_carved(record)
+            finally:
+                model.charged_total += FORCED
+        outcome = record.outcome
+        outcome.missed = stats["CARVE_MISS"] != misses
+        outcome.decision = None
+        if mode is not None:
+            test.stalled_outcome(record, low)
+
+    def _receive_carved(self, record):
         super()._model_receive(record)
         outcome = record.outcome
         outcome.parked_safe = False
@@ -317,6 +491,21 @@ class CarveEnv(PortsEnv):
                 test.parked_carved += 1
         else:
             self.failed_carved.append((record.port, outcome.charge, record))
+
+    def _host_packet(self, frame):
+        test = self.test
+        if test.unresolved:
+            lanes = len(frame.tdata)
+            meta = Meta.unpack(frame.tuser[0], frame.tuser[lanes - HOST_BYTES])
+            data = bytes(frame.tdata[i] for i in range(lanes) if frame.tkeep[i])
+            body = data[:meta.length] if meta.telem else data
+            queue = self.expected.get((meta.port, meta.qprio))
+            while queue and queue[0].decision is not None and queue[0].decision.admitted is None:
+                if queue[0].data == body and queue[0].meta == meta:
+                    test.resolve(queue[0], True)
+                    break
+                test.resolve(queue.popleft(), False)
+        super()._host_packet(frame)
 
     def rollback_pending(self, port):
         now = self.edge_index()
@@ -359,6 +548,23 @@ class RandomCarve:
         self.parks = 0
         self.peak_used = [0] * self.num_ports
         self.stop = None
+        self.stalled = False
+        self.cap_at = None
+        self.cap_runs = 0
+        self.cap_done = False
+        self.cap_held = 0
+        self.reorder = 0
+        self.cap_log = []
+        self.cap_frames = []
+        self.cap_charged = None
+        self.unresolved = []
+        self.optional_charge = 0
+        self.optional_carve = [0] * self.num_ports
+        self.outcomes = dict.fromkeys((
+            "ordinary pool drops", "carved while the pool drops", "missed and dropped for the pool",
+            "missed and dropped for the QP limit", "missed and admitted", "cap drops", "READ cap drops",
+            "either way at the cap", "either way admitted", "either way dropped"), 0)
+        self.stalled_pool_drops = 0
         env.host.set_pause_generator(self._host_ready(random.Random(self.seed + 2)))
 
     def _host_ready(self, rng):
@@ -376,6 +582,8 @@ class RandomCarve:
     def carve_window(self, port):
         env = self.env
         high = carve_used(env.model, port) + env.rollback_pending(port)
+        if self.stalled:
+            return high - self.optional_carve[port], high
         low = 0
         if self.parked:
             low = sum(outcome.charge for outcome in env.expected.get((port, PARKED), ()) if outcome.parked_safe)
@@ -385,6 +593,148 @@ class RandomCarve:
         """Packets expected on scheduling queues that the host is served from."""
         return sum(len(queue) for (port, prio), queue in self.env.expected.items()
                    if not (self.parked and prio == PARKED))
+
+    # cap phase decisions
+    def cap_near(self):
+        return self.env.model.charged_total + self.reorder + self.cap_held + 600 > CAP_LIMIT
+
+    def cap_either_way(self, record):
+        """The model's charged cells without the undecided frames when the frame's cap check can go either
+        way, else None. Frames of other ports whose decisions may fall on the other side of this one count in
+        reorder, and the held cells the cap adds are at most cap_held."""
+        cells = charge_of(record.wire[:-4])
+        high = self.env.model.charged_total
+        low = high - self.optional_charge
+        if high + self.reorder + self.cap_held + cells <= CAP_LIMIT or low - self.reorder + cells > CAP_LIMIT:
+            return None
+        return low
+
+    def stalled_outcome(self, record, low):
+        env = self.env
+        outcome = record.outcome
+        kind = record.kind.split()[-1]
+        read = kind in ("read", "read_limited")
+        if record.mode == "exhaust" and read and not outcome.carved:
+            env.error(f"port {record.port}: a READ response drawn to fit the carve in an exhaust phase was not "
+                      "carved by the model")
+        if record.mode == "cap":
+            self.cap_frames.append(record)
+        if low is not None and outcome.forwarded:
+            entry = CapDecision(record, outcome.charge, low, list(self.unresolved))
+            outcome.decision = entry
+            self.cap_log.append(entry)
+            self.unresolved.append(entry)
+            self.optional_charge += outcome.charge
+            if outcome.carved:
+                self.optional_carve[record.port] += outcome.charge
+            self.outcomes["either way at the cap"] += 1
+            if self.optional_charge > CAP_LIMIT - self.cap_log[0].low + CAP_OVER:
+                self.cap_done = True
+            return
+        self.count_outcome(outcome, read, outcome.reason)
+
+    def count_outcome(self, outcome, read, reason):
+        outcomes = self.outcomes
+        if reason == "POOL":
+            self.stalled_pool_drops += 1
+            outcomes["missed and dropped for the pool" if outcome.missed else "ordinary pool drops"] += 1
+        elif reason == "QPLIMIT" and outcome.missed:
+            outcomes["missed and dropped for the QP limit"] += 1
+        elif reason == "CAP":
+            outcomes["READ cap drops" if read else "cap drops"] += 1
+        elif outcome.forwarded and outcome.missed:
+            outcomes["missed and admitted"] += 1
+        elif outcome.carved and self.stalled_pool_drops:
+            outcomes["carved while the pool drops"] += 1
+
+    def resolve(self, outcome, admitted):
+        """Takes the outcome the block gave a frame whose cap check could go either way. A frame the block
+        dropped is taken out of the model and counted as the cap drop it was."""
+        model = self.env.model
+        entry = outcome.decision
+        entry.admitted = admitted
+        self.unresolved.remove(entry)
+        self.optional_charge -= entry.charge
+        meta = outcome.meta
+        if outcome.carved:
+            self.optional_carve[meta.port] -= entry.charge
+        if admitted:
+            self.outcomes["either way admitted"] += 1
+            self.count_outcome(outcome, False, outcome.reason)
+            return
+        self.outcomes["either way dropped"] += 1
+        model.undo_admission(outcome)
+        model.telem.depths.withdrawn(outcome)
+        model.drop_stats[8 * meta.port + meta.aprio]["CAP"] += 1
+        if outcome.missed:
+            model.port_stats[meta.port]["CARVE_MISS"] -= 1
+        if outcome.carved:
+            self.carved[meta.port] -= 1
+        self.count_outcome(outcome, meta.opcode in READ_OPCODES, "CAP")
+
+    async def resolve_tails(self):
+        """Undecided frames left when the host has read all else were dropped, when the cap drop counter of
+        their accounting queue says so."""
+        env = self.env
+        model = env.model
+        tails = {}
+        for (port, prio), queue in env.expected.items():
+            if not (self.parked and prio == PARKED):
+                for outcome in queue:
+                    tails.setdefault(8 * port + outcome.meta.aprio, []).append((queue, outcome))
+        for qid, entries in tails.items():
+            seen = await env.read64(regs.drop_stat(qid, "CAP"))
+            dropped = seen - model.drop_stats[qid]["CAP"]
+            if 0 <= dropped < len(entries):
+                continue
+            if dropped != len(entries):
+                env.error(f"queue {qid}: CAP {seen} after the drain, model {model.drop_stats[qid]['CAP']} with "
+                          f"only {len(entries)} frames whose cap check could go either way")
+            for queue, outcome in entries:
+                queue.remove(outcome)
+                self.resolve(outcome, False)
+
+    def only_undecided_left(self):
+        return all(outcome.decision is not None and outcome.decision.admitted is None
+                   for (port, prio), queue in self.env.expected.items()
+                   if not (self.parked and prio == PARKED) for outcome in queue)
+
+    def check_cap_decisions(self):
+        """Every either-way decision of the cap phase against the cap, with the admissions taken before it."""
+        env = self.env
+        for index, entry in enumerate(self.cap_log):
+            meta = entry.outcome.meta
+            label = (f"cap phase frame {index} (port {meta.port}, PSN {meta.psn}, {entry.charge} cells, first beat "
+                     f"in cycle {entry.record.start_cycle})")
+            if entry.admitted is None:
+                env.error(f"{label}: neither delivered nor counted as a cap drop")
+                continue
+            charged = entry.low + sum(earlier.charge for earlier in entry.earlier if earlier.admitted)
+            wrong = None
+            if entry.admitted and charged - self.reorder + entry.charge > CAP_LIMIT:
+                wrong = f"admitted with at least {charged - self.reorder} cells charged"
+            if not entry.admitted and charged + self.reorder + self.cap_held + entry.charge <= CAP_LIMIT:
+                wrong = f"dropped by the cap with at most {charged + self.reorder + self.cap_held} cells charged or held"
+            if wrong:
+                env.error(f"{label}: {wrong}")
+                self.log_neighbours(entry.record)
+        last = self.cap_log[-1] if self.cap_log else None
+        if last is not None and self.cap_charged is not None:
+            charged = last.low + sum(entry.charge for entry in self.cap_log if entry.admitted)
+            env.log.info("CHARGED %d at the end of the cap phase, %d by the admissions taken", self.cap_charged,
+                         charged)
+        self.cap_log = []
+        self.cap_frames = []
+
+    def log_neighbours(self, record):
+        position = self.cap_frames.index(record)
+        for other in self.cap_frames[max(position - 4, 0):position + 1]:
+            outcome = other.outcome
+            state = outcome.reason
+            if outcome.decision is not None:
+                state = "admitted" if outcome.decision.admitted else "CAP"
+            self.env.log.info("  port %d, beats in cycles %s to %s, %d cells, %s", other.port, other.start_cycle,
+                              other.end_cycle, charge_of(other.wire[:-4]), state)
 
     # setup
     async def configure(self):
@@ -406,6 +756,7 @@ class RandomCarve:
             sources.default_prio[port] = rng.randrange(PARKED)
             lossless.append(rng.choice((0, 0x18, 0x41, rng.randint(0, 255))))
             carves.append(rng.choice(CARVE_CHOICES[self.num_ports][1:]))
+            sources.lossy[port] = [prio for prio in range(PARKED) if not lossless[-1] >> prio & 1]
             cfg = int(sources.trust_dscp[port]) | (sources.default_prio[port] << 1) | (lossless[-1] << 8)
             await env.write(regs.port_reg(port, regs.P_CFG), cfg)
             await env.write(regs.port_reg(port, regs.P_MAX_FRAME), sources.max_frame[port])
@@ -436,6 +787,9 @@ class RandomCarve:
             await ClockCycles(self.dut.clk, 16)
             if env.received != seen:
                 seen = env.received
+                since = env.edge_index()
+            elif self.unresolved and env.edge_index() - since > TAIL_WAIT and self.only_undecided_left():
+                await self.resolve_tails()
                 since = env.edge_index()
             elif env.edge_index() - since > DRAIN_QUIET:
                 env.error(f"{self.pending_served()} packets still expected after {DRAIN_QUIET} cycles without a "
@@ -480,12 +834,85 @@ class RandomCarve:
             await env.write(regs.DRR_QUANTUM + 4 * PARKED, 0)
             self.parked = True
 
+    async def stalled_phase(self, mode):
+        """The host stops reading after a quiet point. In an exhaust or overrun phase one port meets a small
+        shared pool, and in the cap phase every port sends into a pool larger than the buffer until the cap
+        drops frames."""
+        env = self.env
+        rng = self.rng
+        sources = self.sources
+        ports = [port for port in range(self.num_ports) if sources.lossy[port]]
+        if not ports:
+            return
+        if self.phase != "quiet":
+            self.phase = "quiet"
+            await self.quiet()
+
+        # an empty carve, so that READ responses fit while the pool drops
+        if self.parked:
+            self.parked = False
+            await env.write(regs.DRR_QUANTUM + 4 * PARKED, PARKED_QUANTUM)
+            await self.drain_served()
+            self.parks += 1
+        self.host_stall = True
+        self.stalled = True
+        self.stalled_pool_drops = 0
+        self.phase = mode
+        if mode == "cap":
+            pool = CAP_POOL
+            self.cap_runs += 1
+            self.cap_done = False
+            self.cap_held = 2 * self.num_ports * ceil_div(max(sources.max_frame), 64)
+            # The specification gives no latency from the MAC to a header event, so the last three frames of
+            # every other port are taken to be decided on either side of a frame.
+            self.reorder = (self.num_ports - 1) * CAP_REORDER_FRAMES * ceil_div(CAP_FRAME + 4, 64)
+            cycles = CAP_CYCLES
+        else:
+            pool = env.model.shared_total + rng.randint(*STALLED_POOL[self.num_ports])
+            sources.pool_port = rng.choice(ports)
+            cycles = rng.randint(*STALLED_CYCLES[self.num_ports])
+        await env.write(regs.SHARED_POOL, pool)
+        await env.write(regs.COMMIT, 1)
+        env.log.info("cycle %d: %s phase, SHARED_POOL %d, pool port %s", env.edge_index(), mode, pool,
+                     "all" if mode == "cap" else sources.pool_port)
+        sources.mode = mode
+        sources.on = True
+        end = env.edge_index() + cycles
+        while env.edge_index() < end and not (mode == "cap" and self.cap_done):
+            await ClockCycles(self.dut.clk, 64)
+        if mode == "cap" and not self.cap_done:
+            env.log.info("cap phase ended after %d cycles with %d cells of either-way frames", cycles,
+                         self.optional_charge)
+        await self.wait_quiet_mac()
+        await ClockCycles(self.dut.clk, DECISION_CYCLES[self.num_ports] + ROLLBACK_CYCLES)
+        sources.mode = None
+        if mode == "cap":
+            self.cap_charged = await env.read(regs.CHARGED)
+        else:
+            await self.check_counts(f"end of the {mode} phase at cycle {env.edge_index()}, host stalled")
+        await env.write(regs.SHARED_POOL, SHARED_POOL)
+        await env.write(regs.COMMIT, 1)
+
+        # the quiet point drains, and decides the frames left either way
+        self.stalled = False
+        self.phase = "quiet"
+        await self.quiet()
+        if mode == "cap":
+            self.check_cap_decisions()
+            self.reorder = 0
+            self.cap_held = 0
+
     async def phases(self):
         env = self.env
         rng = self.rng
         while env.edge_index() < self.stop:
             phase = rng.choices([name for name, _ in PHASES], [weight for _, weight in PHASES])[0]
-            self.phase_counts[phase] += 1
+            if not self.cap_runs and env.edge_index() >= self.cap_at:
+                phase = "cap"
+            self.phase_counts[phase] = self.phase_counts.get(phase, 0) + 1
+            if phase in STALLED_KINDS:
+                await self.stalled_phase(phase)
+                continue
             if phase == "quiet":
                 self.phase = "quiet"
                 await self.quiet()
@@ -540,9 +967,14 @@ class RandomCarve:
     # figures
     def stimulus_figures(self):
         model = self.env.model
+        queues = range(8 * self.num_ports)
         return {
             "packets": self.env.received,
             "carved": self.carved,
+            "pool drops": sum(model.drop_stats[qid]["POOL"] for qid in queues),
+            "cap drops": sum(model.drop_stats[qid]["CAP"] for qid in queues),
+            "stalled phases": self.outcomes,
+            "stalled READ responses": self.sources.stalled_figures,
             "carved and parked": self.parked_carved,
             "CARVE_ADMIT": [model.port_stats[port]["CARVE_ADMIT"] for port in range(self.num_ports)],
             "CARVE_MISS": [model.port_stats[port]["CARVE_MISS"] for port in range(self.num_ports)],
@@ -562,6 +994,7 @@ class RandomCarve:
                      os.environ.get("COCOTB_RANDOM_SEED", "unset"), cycles, self.num_ports)
         await self.configure()
         self.stop = env.edge_index() + cycles
+        self.cap_at = env.edge_index() + int(cycles * self.rng.uniform(0.2, 0.5))
         commits = cocotb.start_soon(self.commits_in_traffic())
         await self.phases()
         await commits
@@ -579,6 +1012,10 @@ class RandomCarve:
                   "certain miss": reads["certain miss"], "carved and parked": figures["carved and parked"],
                   "CARVE_MISS": sum(figures["CARVE_MISS"]), "CARVE_ADMIT": sum(figures["CARVE_ADMIT"]),
                   "raise": self.commits["raise"], "lower": self.commits["lower"], "clear": self.commits["clear"]}
+        for name in ("ordinary pool drops", "carved while the pool drops", "missed and dropped for the pool",
+                     "missed and dropped for the QP limit", "missed and admitted", "cap drops", "READ cap drops",
+                     "either way admitted", "either way dropped"):
+            wanted[name] = self.outcomes[name]
         for name, count in wanted.items():
             if not count:
                 env.error(f"the run gave no case of the kind '{name}'")
