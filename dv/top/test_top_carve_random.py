@@ -75,6 +75,12 @@ STALLED_KINDS = {
 # shared cells an exhaust or overrun phase may use on top of those charged at its start
 STALLED_POOL = {1: (150, 700), 4: (60, 300)}
 STALLED_CYCLES = {1: (2500, 6000), 4: (5000, 10000)}
+# shares of the run by which an exhaust and an overrun phase have been run at least once
+STALLED_BY = (("exhaust", 0.1), ("overrun", 0.6))
+# The host output reads up to this many cells ahead of host_tready and releases them. A stalled phase starts
+# with a filler of exactly that charge on a queue of its own, so the reads ahead take cells of its floor only.
+HOST_STAGE = 16
+FILLER_BYTES = 1000
 # a shared pool that no charge of the cap phase can fill, so the cap is the only check a frame can fail there
 CAP_POOL = 32767
 CAP_FRAME = 1600
@@ -153,6 +159,8 @@ class Sources:
         self.mode = None
         self.pool_port = 0
         self.lossy = [list(range(PARKED))] * env.num_ports
+        self.phase_prios = self.lossy
+        self.filler = [None] * env.num_ports
         self.stalled_figures = dict.fromkeys(("drawn to fit", "drawn to miss", "no room", "frozen"), 0)
         for port in range(env.num_ports):
             env.driver.set_source(port, self._source(port))
@@ -164,6 +172,11 @@ class Sources:
 
     def _source(self, port):
         def source(_port, cycle):
+            if self.filler[port] is not None:
+                record, self.filler[port] = self.filler[port], None
+                record.drawn = cycle
+                record.mode = None
+                return record
             if not self.on:
                 return None
             if self.mode is None:
@@ -204,7 +217,7 @@ class Sources:
         """Tags, DSCP and IP version of a RoCEv2 frame whose received priority is never the parked one, and in a
         stalled phase a lossy one without ECN."""
         rng = self.rng
-        prio = rng.choice(self.lossy[port]) if self.mode else rng.randrange(PARKED)
+        prio = rng.choice(self.phase_prios[port]) if self.mode else rng.randrange(PARKED)
         trust = self.trust_dscp[port]
         tags = self.tags(least=0 if trust or prio == 0 else 1)
         dscp = 8 * prio + rng.randrange(8) if trust else rng.randrange(64)
@@ -400,7 +413,7 @@ class Sources:
         pool check decides, and the other ports send READ responses that fit their carve."""
         rng = self.rng
         test = self.test
-        if not self.lossy[port]:
+        if not self.phase_prios[port]:
             return None
         pool_port = self.mode == "cap" or port == self.pool_port
         if not pool_port:
@@ -427,6 +440,18 @@ class Sources:
         record = wire_record(packets.with_fcs(frame), port)
         record.kind = kind
         record.cells = cells
+        return record
+
+    def filler_record(self, port, prio):
+        """A SEND charged HOST_STAGE cells, received at prio."""
+        trust = self.trust_dscp[port]
+        tags = [] if trust or prio == 0 else [(packets.TPID_CTAG, prio, self.rng.randint(1, 4000))]
+        self.psn += 1
+        frame = roce_frame(QPNS_PLAIN[0], 0x04, FILLER_BYTES, self.psn, 4, tags, 0, 8 * prio if trust else 0)
+        record = wire_record(packets.with_fcs(frame), port)
+        record.kind = "filler"
+        record.cells = None
+        self.kinds["filler"] = self.kinds.get("filler", 0) + 1
         return record
 
 
@@ -494,6 +519,10 @@ class CarveEnv(PortsEnv):
 
     def _host_packet(self, frame):
         test = self.test
+        meta = Meta.unpack(frame.tuser[0], 0)
+        if test.parked and meta.qprio == PARKED:
+            self.error(f"a packet of port {meta.port} with PSN {meta.psn} left the parked priority after its quantum "
+                       f"was set to 0")
         if test.unresolved:
             lanes = len(frame.tdata)
             meta = Meta.unpack(frame.tuser[0], frame.tuser[lanes - HOST_BYTES])
@@ -547,6 +576,7 @@ class RandomCarve:
         self.quiet_checks = 0
         self.parks = 0
         self.peak_used = [0] * self.num_ports
+        self.start = None
         self.stop = None
         self.stalled = False
         self.cap_at = None
@@ -557,6 +587,8 @@ class RandomCarve:
         self.cap_log = []
         self.cap_frames = []
         self.cap_charged = None
+        self.cap_model_charged = 0
+        self.read_ahead = 0
         self.unresolved = []
         self.optional_charge = 0
         self.optional_carve = [0] * self.num_ports
@@ -596,14 +628,14 @@ class RandomCarve:
 
     # cap phase decisions
     def cap_near(self):
-        return self.env.model.charged_total + self.reorder + self.cap_held + 600 > CAP_LIMIT
+        return self.env.model.charged_total - self.read_ahead + self.reorder + self.cap_held + 600 > CAP_LIMIT
 
     def cap_either_way(self, record):
         """The model's charged cells without the undecided frames when the frame's cap check can go either
         way, else None. Frames of other ports whose decisions may fall on the other side of this one count in
         reorder, and the held cells the cap adds are at most cap_held."""
         cells = charge_of(record.wire[:-4])
-        high = self.env.model.charged_total
+        high = self.env.model.charged_total - self.read_ahead
         low = high - self.optional_charge
         if high + self.reorder + self.cap_held + cells <= CAP_LIMIT or low - self.reorder + cells > CAP_LIMIT:
             return None
@@ -714,15 +746,16 @@ class RandomCarve:
             if entry.admitted and charged - self.reorder + entry.charge > CAP_LIMIT:
                 wrong = f"admitted with at least {charged - self.reorder} cells charged"
             if not entry.admitted and charged + self.reorder + self.cap_held + entry.charge <= CAP_LIMIT:
-                wrong = f"dropped by the cap with at most {charged + self.reorder + self.cap_held} cells charged or held"
+                most = charged + self.reorder + self.cap_held
+                wrong = f"dropped by the cap with at most {most} cells charged or held"
             if wrong:
                 env.error(f"{label}: {wrong}")
                 self.log_neighbours(entry.record)
-        last = self.cap_log[-1] if self.cap_log else None
-        if last is not None and self.cap_charged is not None:
-            charged = last.low + sum(entry.charge for entry in self.cap_log if entry.admitted)
-            env.log.info("CHARGED %d at the end of the cap phase, %d by the admissions taken", self.cap_charged,
-                         charged)
+        charged = self.cap_model_charged - self.read_ahead - sum(entry.charge for entry in self.cap_log
+                                                                 if entry.admitted is False)
+        if self.cap_charged != charged:
+            env.error(f"end of the cap phase, host stalled: CHARGED {self.cap_charged}, {charged} by the model with "
+                      f"the outcomes taken and {self.read_ahead} cells read ahead")
         self.cap_log = []
         self.cap_frames = []
 
@@ -796,7 +829,7 @@ class RandomCarve:
                           f"delivery in a drain")
                 return
 
-    async def check_counts(self, label):
+    async def check_counts(self, label, read_ahead=0):
         """CARVE_USED of every port, SHARED_USED, CHARGED and every counter against the model, with the MAC
         quiet and every packet delivered that the host can be served."""
         env = self.env
@@ -805,8 +838,9 @@ class RandomCarve:
         addrs += [("SHARED_USED", regs.SHARED_USED), ("CHARGED", regs.CHARGED)]
         for name, addr in addrs:
             seen = await env.read(addr)
-            if seen != model.status_register(addr):
-                env.error(f"{label}: {name} {seen}, model {model.status_register(addr)}")
+            expected = model.status_register(addr) - (read_ahead if addr == regs.CHARGED else 0)
+            if seen != expected:
+                env.error(f"{label}: {name} {seen}, model {expected}")
         await env.check_counters()
         self.quiet_checks += 1
 
@@ -841,8 +875,7 @@ class RandomCarve:
         env = self.env
         rng = self.rng
         sources = self.sources
-        ports = [port for port in range(self.num_ports) if sources.lossy[port]]
-        if not ports:
+        if not any(sources.lossy):
             return
         if self.phase != "quiet":
             self.phase = "quiet"
@@ -858,6 +891,8 @@ class RandomCarve:
         self.stalled = True
         self.stalled_pool_drops = 0
         self.phase = mode
+        await self.fill_host_stage()
+        ports = [port for port in range(self.num_ports) if sources.phase_prios[port]]
         if mode == "cap":
             pool = CAP_POOL
             self.cap_runs += 1
@@ -888,8 +923,10 @@ class RandomCarve:
         sources.mode = None
         if mode == "cap":
             self.cap_charged = await env.read(regs.CHARGED)
+            self.cap_model_charged = env.model.charged_total
         else:
-            await self.check_counts(f"end of the {mode} phase at cycle {env.edge_index()}, host stalled")
+            await self.check_counts(f"end of the {mode} phase at cycle {env.edge_index()}, host stalled",
+                                    self.read_ahead)
         await env.write(regs.SHARED_POOL, SHARED_POOL)
         await env.write(regs.COMMIT, 1)
 
@@ -901,6 +938,31 @@ class RandomCarve:
             self.check_cap_decisions()
             self.reorder = 0
             self.cap_held = 0
+        self.read_ahead = 0
+        sources.phase_prios = sources.lossy
+
+    async def fill_host_stage(self):
+        """Sends the filler with the host stalled and reads how much of it the host output took. The filler's
+        priority is kept out of the phase's traffic on its port."""
+        env = self.env
+        rng = self.rng
+        sources = self.sources
+        port = rng.randrange(self.num_ports)
+        lossless = [prio for prio in range(PARKED) if prio not in sources.lossy[port]]
+        prio = rng.choice(lossless or sources.lossy[port])
+        sources.phase_prios = [[other for other in prios if port != index or other != prio]
+                               for index, prios in enumerate(sources.lossy)]
+        record = sources.filler_record(port, prio)
+        sources.filler[port] = record
+        while record.end_cycle is None:
+            await ClockCycles(self.dut.clk, 16)
+        await ClockCycles(self.dut.clk, DECISION_CYCLES[self.num_ports] + 200)
+        if record.outcome.charge != HOST_STAGE or not record.outcome.forwarded:
+            env.error(f"filler on port {port} charged {record.outcome.charge} cells by the model")
+        self.read_ahead = env.model.charged_total - await env.read(regs.CHARGED)
+        if not 0 <= self.read_ahead <= HOST_STAGE:
+            env.error(f"with the host stalled behind the filler, CHARGED is {self.read_ahead} below the model")
+            self.read_ahead = 0
 
     async def phases(self):
         env = self.env
@@ -909,6 +971,10 @@ class RandomCarve:
             phase = rng.choices([name for name, _ in PHASES], [weight for _, weight in PHASES])[0]
             if not self.cap_runs and env.edge_index() >= self.cap_at:
                 phase = "cap"
+            elapsed = (env.edge_index() - self.start) / CYCLES[self.num_ports]
+            for name, share in STALLED_BY:
+                if not self.phase_counts.get(name) and elapsed >= share:
+                    phase = name
             self.phase_counts[phase] = self.phase_counts.get(phase, 0) + 1
             if phase in STALLED_KINDS:
                 await self.stalled_phase(phase)
@@ -993,7 +1059,8 @@ class RandomCarve:
         env.log.info("seed %d (COCOTB_RANDOM_SEED %s), %d cycles of stimulus on %d ports", self.seed,
                      os.environ.get("COCOTB_RANDOM_SEED", "unset"), cycles, self.num_ports)
         await self.configure()
-        self.stop = env.edge_index() + cycles
+        self.start = env.edge_index()
+        self.stop = self.start + cycles
         self.cap_at = env.edge_index() + int(cycles * self.rng.uniform(0.2, 0.5))
         commits = cocotb.start_soon(self.commits_in_traffic())
         await self.phases()
