@@ -168,6 +168,8 @@ module kp_admit (
   reg [CNT_W-1:0] ad_occ_all_byp_s2;
   reg [CNT_W-1:0] ad_carve_port_used_pre_s2;
   reg [CNT_W-1:0] ad_carve_port_used_byp_s2;
+  reg [CNT_W:0] ad_carve_room_pre_s2;
+  reg [CNT_W:0] ad_carve_room_byp_s2;
   reg [SPLIT_W-1:0] ad_split_pre_s2;
   reg [SPLIT_W-1:0] ad_split_byp_s2;
   reg [COUNT_W-1:0] ad_count_sel_s2;
@@ -380,8 +382,8 @@ module kp_admit (
       .ad_hdrm_port_used_pre_s2(ad_hdrm_port_used_pre_s2),
       .ad_hdrm_port_used_byp_s2(ad_hdrm_port_used_byp_s2),
       .ad_byp_carve_s2(ad_byp_carve_s2),
-      .ad_carve_port_used_pre_s2(ad_carve_port_used_pre_s2),
-      .ad_carve_port_used_byp_s2(ad_carve_port_used_byp_s2),
+      .ad_carve_room_pre_s2(ad_carve_room_pre_s2),
+      .ad_carve_room_byp_s2(ad_carve_room_byp_s2),
       .ad_rel_shared1(ad_rel_shared1),
       .ad_rel_shared0(ad_rel_shared0),
       .ad_rel_total_q(ad_rel_total_q),
@@ -562,6 +564,12 @@ module kp_admit (
   wire [CNT_W-1:0] ad_carve_port_used_byp_s1 = ({CNT_W{ad_charge_carve}} & ad_carve_port_used_chg_sel) |
       ({CNT_W{!ad_charge_carve}} & ad_carve_port_used_rel_sel);
 
+  // The room left in the carve is formed here for both candidates, so the
+  // carve check of stage 2 is one compare and no add. The forwarded room is
+  // read only after a carved charge of the same port, so it takes that charge.
+  wire [CNT_W:0] ad_carve_room_pre_s1 = {1'b0, ad_carve_size_s1} - {1'b0, ad_carve_port_used_pre_s1};
+  wire [CNT_W:0] ad_carve_room_byp_s1 = {1'b0, ad_carve_size_s1} - {1'b0, ad_carve_port_used_chg_sel};
+
   wire [CNT_W-1:0] ad_hdrm_port_used_rel_sel = ad_hdrm_port_used_s2 -
       {{(CNT_W - COUNT_W) {1'b0}}, ad_rel_hdrm1_sel} -
       {{(CNT_W - 1) {1'b0}}, ad_rel_hdrm0_sel};
@@ -678,6 +686,8 @@ module kp_admit (
     ad_occ_all_byp_s2 <= ad_occ_all_chg;
     ad_carve_port_used_pre_s2 <= ad_carve_port_used_pre_s1;
     ad_carve_port_used_byp_s2 <= ad_carve_port_used_byp_s1;
+    ad_carve_room_pre_s2 <= ad_carve_room_pre_s1;
+    ad_carve_room_byp_s2 <= ad_carve_room_byp_s1;
   end
 
   // Each counter has its own forward select, set only when the charge

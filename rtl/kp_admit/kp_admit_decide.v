@@ -24,8 +24,8 @@ module kp_admit_decide (
     ad_hdrm_port_used_pre_s2,
     ad_hdrm_port_used_byp_s2,
     ad_byp_carve_s2,
-    ad_carve_port_used_pre_s2,
-    ad_carve_port_used_byp_s2,
+    ad_carve_room_pre_s2,
+    ad_carve_room_byp_s2,
     ad_rel_shared1,
     ad_rel_shared0,
     ad_rel_total_q,
@@ -80,8 +80,8 @@ module kp_admit_decide (
   input wire [CNT_W-1:0] ad_hdrm_port_used_pre_s2;
   input wire [CNT_W-1:0] ad_hdrm_port_used_byp_s2;
   input wire ad_byp_carve_s2;
-  input wire [CNT_W-1:0] ad_carve_port_used_pre_s2;
-  input wire [CNT_W-1:0] ad_carve_port_used_byp_s2;
+  input wire [CNT_W:0] ad_carve_room_pre_s2;
+  input wire [CNT_W:0] ad_carve_room_byp_s2;
   input wire [COUNT_W-1:0] ad_rel_shared1;
   input wire ad_rel_shared0;
   input wire [COUNT_W-1:0] ad_rel_total_q;
@@ -132,12 +132,12 @@ module kp_admit_decide (
       ({{(CNT_W - CELLS_W) {1'b0}}, ad_excess_byp_s2} <= ad_room_byp_s2[CNT_W-1:0]);
   wire ad_hdrm_ok_s2 = ad_byp_any_s2 ? ad_hdrm_byp_s2 : ad_byp_port_s2 ? ad_hdrm_port_s2 : ad_hdrm_pre_s2;
 
-  // carve of the port, for both candidates of its count
-  wire [CNT_W:0] ad_carve_cells_s2 = {{(CNT_W + 1 - CELLS_W) {1'b0}}, ad_cells_s2};
-  wire [CNT_W:0] ad_carve_sum_pre_s2 = {1'b0, ad_carve_port_used_pre_s2} + ad_carve_cells_s2;
-  wire [CNT_W:0] ad_carve_sum_byp_s2 = {1'b0, ad_carve_port_used_byp_s2} + ad_carve_cells_s2;
-  wire ad_carve_fit_pre_s2 = (ad_carve_sum_pre_s2 <= {1'b0, ad_carve_size_s2});
-  wire ad_carve_fit_byp_s2 = (ad_carve_sum_byp_s2 <= {1'b0, ad_carve_size_s2});
+  // carve of the port, against the room each candidate of its count leaves
+  wire [CNT_W-1:0] ad_carve_cells_s2 = {{(CNT_W - CELLS_W) {1'b0}}, ad_cells_s2};
+  wire ad_carve_fit_pre_s2 = !ad_carve_room_pre_s2[CNT_W] &&
+      (ad_carve_cells_s2 <= ad_carve_room_pre_s2[CNT_W-1:0]);
+  wire ad_carve_fit_byp_s2 = !ad_carve_room_byp_s2[CNT_W] &&
+      (ad_carve_cells_s2 <= ad_carve_room_byp_s2[CNT_W-1:0]);
   wire ad_carve_fit_s2 = ad_byp_carve_s2 ? ad_carve_fit_byp_s2 : ad_carve_fit_pre_s2;
   wire ad_carve_hit_s2 = ad_readrsp_s2 && ad_carve_fit_s2;
 
