@@ -1,5 +1,6 @@
 import struct
 import zlib
+from functools import lru_cache
 
 from scapy.layers.inet import IP, UDP, TCP, IPOption_NOP
 from scapy.layers.inet6 import IPv6
@@ -22,6 +23,34 @@ OP_UD_SEND_ONLY = 0x64
 
 SRC_MAC = "02:00:00:00:00:01"
 DST_MAC = "02:00:00:00:00:02"
+
+
+@lru_cache(maxsize=None)
+def _ramp_period(start, step):
+    return bytes((start + step * i) & 0xFF for i in range(256))
+
+
+def ramp(start, step, length):
+    """Bytes (start + step * i) & 0xFF for i from 0 to length - 1."""
+    if length <= 0:
+        return b""
+    period = _ramp_period(start & 0xFF, step & 0xFF)
+    return (period * (length // 256 + 1))[:length]
+
+
+def _tags_key(tags):
+    return tuple(tuple(tag) for tag in tags)
+
+
+@lru_cache(maxsize=None)
+def _roce_header_len(ipv, tags, options_words):
+    # the header length does not depend on the QPN, PSN, opcode or IP field values
+    return len(roce(0, ipv=ipv, tags=tags, options_words=options_words))
+
+
+@lru_cache(maxsize=None)
+def _udp_header_len(ipv, tags):
+    return len(udp_ip(ipv=ipv, tags=tags))
 
 
 def fcs(frame):
@@ -117,7 +146,7 @@ def tcp_ip(payload=b"", ipv=4, tags=(), ecn=0, pad_to=0):
 def raw_l2(length, ethertype=0x88B5, tags=(), seed=0):
     """A non-IP frame of length bytes without FCS."""
     header = bytes(l2_header(list(tags), ethertype))
-    body = bytes((seed + i * 7) & 0xFF for i in range(max(length - len(header), 0)))
+    body = ramp(seed, 7, length - len(header))
     return (header + body)[:length]
 
 
@@ -130,17 +159,15 @@ def pad(frame, pad_to):
 def roce_sized(qpn, frame_len, psn=0, ipv=4, tags=(), ecn=0, dscp=0, options_words=0, bad_icrc=False,
                opcode=OP_RC_SEND_ONLY):
     """RoCEv2 frame of exactly frame_len bytes without FCS, padded when the minimum is larger."""
-    header = roce(qpn, psn=psn, opcode=opcode, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp, options_words=options_words)
-    extra = frame_len - len(header)
-    payload = bytes((psn + i) & 0xFF for i in range(max(extra, 0)))
+    extra = frame_len - _roce_header_len(ipv, _tags_key(tags), options_words)
+    payload = ramp(psn, 1, extra)
     return roce(qpn, psn=psn, opcode=opcode, payload=payload, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp,
                 options_words=options_words, pad_to=frame_len, bad_icrc=bad_icrc)
 
 
 def udp_sized(frame_len, ipv=4, tags=(), ecn=0, dscp=0, seed=0):
-    header = udp_ip(ipv=ipv, tags=tags, ecn=ecn, dscp=dscp)
-    extra = frame_len - len(header)
-    payload = bytes((seed + 3 * i) & 0xFF for i in range(max(extra, 0)))
+    extra = frame_len - _udp_header_len(ipv, _tags_key(tags))
+    payload = ramp(seed, 3, extra)
     return udp_ip(payload, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp, pad_to=frame_len)
 
 
