@@ -1,3 +1,5 @@
+from itertools import compress
+
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from kpenv import CheckError, DrivenEnv, packets, regs
@@ -26,56 +28,68 @@ class PortsEnv(DrivenEnv):
     # pfc, answered only in tests that make a priority lossless
     async def _pfc_mac(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        req, gnt = dut.pfc_req, dut.pfc_gnt
+        tvalid, tready, tlast = dut.pfc_tvalid, dut.pfc_tready, dut.pfc_tlast
+        tdata, tkeep = dut.pfc_tdata, dut.pfc_tkeep
         width = MAC_WIDTH[self.num_ports] // 8
         frames = [bytearray() for _ in range(self.num_ports)]
         pending = [None] * self.num_ports
+        # pfc_gnt is written only when it changes, and again after a test has owned it
+        driven = None
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             if self.pfc_gnt_owned:
+                driven = None
                 continue
             if self.in_reset:
-                dut.pfc_gnt.value = 0
+                if driven != 0:
+                    gnt.value = 0
+                    driven = 0
                 pending = [None] * self.num_ports
                 frames = [bytearray() for _ in range(self.num_ports)]
                 continue
-            request = int(dut.pfc_req.value)
+            request = int(req.value)
             if request and not self.lossless:
                 self.error(f"pfc_req 0x{request:x} at cycle {self.cycle} with no lossless priority")
-            valid = int(dut.pfc_tvalid.value)
-            ready = int(dut.pfc_tready.value)
-            last = int(dut.pfc_tlast.value)
-            data = int(dut.pfc_tdata.value)
-            keep = int(dut.pfc_tkeep.value)
+            valid = int(tvalid.value)
             grant = 0
-            for port in range(self.num_ports):
-                bit = 1 << port
-                if valid & bit and ready & bit:
-                    beat = (data >> (port * width * 8)) & ((1 << (width * 8)) - 1)
-                    count = bin((keep >> (port * width)) & ((1 << width) - 1)).count("1")
-                    frames[port] += beat.to_bytes(width, "little")[:count]
-                    if last & bit:
-                        self.port_pfc[port].append((self.cycle, packets.parse_pfc(bytes(frames[port]))))
-                        if len(frames[port]) != 60:
-                            self.error(f"PFC frame of {len(frames[port])} bytes on port {port}")
-                        frames[port] = bytearray()
-                        pending[port] = None
-                    continue
-                if request & bit and pending[port] is None:
-                    pending[port] = self.cycle + self.pfc_grant_delay
-                if pending[port] is not None and pending[port] >= 0 and self.cycle >= pending[port]:
-                    grant |= bit
-                    pending[port] = -1
-            dut.pfc_gnt.value = grant
+            if valid or request or pending.count(None) != self.num_ports:
+                if valid:
+                    ready = int(tready.value)
+                    last = int(tlast.value)
+                    data = int(tdata.value)
+                    keep = int(tkeep.value)
+                for port in range(self.num_ports):
+                    bit = 1 << port
+                    if valid & bit and ready & bit:
+                        beat = (data >> (port * width * 8)) & ((1 << (width * 8)) - 1)
+                        count = bin((keep >> (port * width)) & ((1 << width) - 1)).count("1")
+                        frames[port] += beat.to_bytes(width, "little")[:count]
+                        if last & bit:
+                            self.port_pfc[port].append((self.cycle, packets.parse_pfc(bytes(frames[port]))))
+                            if len(frames[port]) != 60:
+                                self.error(f"PFC frame of {len(frames[port])} bytes on port {port}")
+                            frames[port] = bytearray()
+                            pending[port] = None
+                        continue
+                    if request & bit and pending[port] is None:
+                        pending[port] = self.cycle + self.pfc_grant_delay
+                    if pending[port] is not None and pending[port] >= 0 and self.cycle >= pending[port]:
+                        grant |= bit
+                        pending[port] = -1
+            if grant != driven:
+                gnt.value = grant
+                driven = grant
 
     # host packets whose data is not defined in part
     def _host_packet(self, frame):
-        lanes = len(frame.tdata)
         first = frame.tuser[0]
         meta = Meta.unpack(first, 0)
         queue = self.expected.get((meta.port, meta.qprio))
         if queue and id(queue[0]) in self.loose:
             start, end = self.loose.pop(id(queue[0]))
-            data = bytes(frame.tdata[i] for i in range(lanes) if frame.tkeep[i])
+            data = bytes(compress(frame.tdata, frame.tkeep))
             expected = queue[0]
             expected.data = expected.data[:start] + data[start:end] + expected.data[end:]
         super()._host_packet(frame)

@@ -3,13 +3,14 @@ import os
 import random
 import sys
 from collections import deque
+from itertools import compress
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_time
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 
@@ -48,6 +49,74 @@ def burst_pause(rng, run, stall):
             yield False
         for _ in range(rng.randint(1, stall)):
             yield True
+
+
+class BeatSink(AxiStreamSink):
+    """AxiStreamSink that reads each bus signal once a beat.
+
+    The library reads tdata, tkeep and tuser once per byte lane, which costs a 64-lane host beat 192 reads of
+    wide signals. The frames it builds, its pause and its wake-up are the library's.
+    """
+
+    async def _run(self):
+        bus = self.bus
+        lanes = self.byte_lanes
+        if self.byte_size != 8 or not all(hasattr(bus, name) for name in ("tready", "tvalid", "tlast", "tkeep")):
+            raise ValueError("BeatSink takes byte lanes with tready, tvalid, tlast and tkeep")
+        has_tuser = hasattr(bus, "tuser")
+        has_tid = hasattr(bus, "tid")
+        has_tdest = hasattr(bus, "tdest")
+        full_keep = (1 << lanes) - 1
+        all_kept = [1] * lanes
+        frame = None
+        driven = None
+        self.active = False
+        clock_edge_event = RisingEdge(self.clock)
+        wake_event = self.wake_event.wait()
+
+        while True:
+            pause_sample = bool(self.pause)
+
+            await clock_edge_event
+
+            tready_sample = bus.tready.value
+            tvalid_sample = bus.tvalid.value
+
+            if tready_sample and tvalid_sample:
+                if not frame:
+                    frame = AxiStreamFrame(bytearray(), [], [], [], [])
+                    frame.sim_time_start = get_sim_time()
+                    self.active = True
+
+                frame.tdata.extend(int(bus.tdata.value).to_bytes(lanes, "little"))
+                keep = int(bus.tkeep.value)
+                frame.tkeep.extend(all_kept if keep == full_keep else [(keep >> lane) & 1 for lane in range(lanes)])
+                if has_tid:
+                    frame.tid.extend([int(bus.tid.value)] * lanes)
+                if has_tdest:
+                    frame.tdest.extend([int(bus.tdest.value)] * lanes)
+                if has_tuser:
+                    frame.tuser.extend([int(bus.tuser.value)] * lanes)
+
+                if bus.tlast.value:
+                    frame.sim_time_end = get_sim_time()
+                    self.queue_occupancy_bytes += len(frame)
+                    self.queue_occupancy_frames += 1
+                    self.queue.put_nowait(frame)
+                    self.active_event.set()
+                    frame = None
+            else:
+                self.active = bool(frame)
+
+            paused = self.full() or pause_sample
+            # a write wakes the whole model once more in the cycle, so an unchanged tready is not written
+            ready = not paused
+            if ready != driven:
+                bus.tready.value = ready
+                driven = ready
+            if (not tvalid_sample or paused) and (pause_sample == bool(self.pause)):
+                self.wake_event.clear()
+                await wake_event
 
 
 class KpEnv:
@@ -94,12 +163,12 @@ class KpEnv:
             self.driver.set_source(port, self.mac_queues[port])
         self.mac = self.mac_queues[0]
         self.enabled_ports = 0
-        self.host = AxiStreamSink(AxiStreamBus.from_prefix(dut, "host"), dut.clk, dut.rst_n,
+        self.host = BeatSink(AxiStreamBus.from_prefix(dut, "host"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.host.log.setLevel("WARNING")
         self.pfc = None
         if num_ports == 1:
-            self.pfc = AxiStreamSink(AxiStreamBus.from_prefix(dut, "pfc"), dut.clk, dut.rst_n,
+            self.pfc = BeatSink(AxiStreamBus.from_prefix(dut, "pfc"), dut.clk, dut.rst_n,
                                      reset_active_level=False)
             self.pfc.log.setLevel("WARNING")
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
@@ -178,8 +247,9 @@ class KpEnv:
         await self.driver.run()
 
     async def _cycle_counter(self):
+        edge = RisingEdge(self.dut.clk)
         while True:
-            await RisingEdge(self.dut.clk)
+            await edge
             self.cycle += 1
             if self.first_edge_ps is None:
                 self.first_edge_ps = round(get_sim_time("ps"))
@@ -220,16 +290,18 @@ class KpEnv:
     async def _host_watch(self):
         """The cycle in which each host beat is first offered, and every accepted beat."""
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        tvalid, tready, tlast = dut.host_tvalid, dut.host_tready, dut.host_tlast
         offers = []
         offered = False
         quiet = 0
         while self.telem_check:
-            await RisingEdge(dut.clk)
+            await edge
             if self.in_reset:
                 offers = []
                 offered = False
                 continue
-            if not int(dut.host_tvalid.value):
+            if not int(tvalid.value):
                 offered = False
                 continue
             cycle = self.edge_index()
@@ -238,12 +310,12 @@ class KpEnv:
                     quiet = self.quiet_beats
                 offers.append(cycle)
                 offered = True
-            if int(dut.host_tready.value):
+            if int(tready.value):
                 offered = False
                 self.model.telem.enable.beat_accepted(cycle)
                 if cycle >= self.last_mac_beat + telem.DECIDE_CYCLES[self.num_ports]:
                     self.quiet_beats += 1
-                if int(dut.host_tlast.value):
+                if int(tlast.value):
                     self.host_timing.append(HostTiming(get_sim_time(), offers, quiet))
                     self.host_timing_event.set()
                     offers = []
@@ -251,7 +323,7 @@ class KpEnv:
     def _host_packet(self, frame):
         lanes = len(frame.tdata)
         beats = lanes // HOST_BYTES
-        data = bytes(frame.tdata[i] for i in range(lanes) if frame.tkeep[i])
+        data = bytes(compress(frame.tdata, frame.tkeep))
         tuser = [frame.tuser[beat * HOST_BYTES] for beat in range(beats)]
         first, last = tuser[0], tuser[-1]
         meta = Meta.unpack(first, last)
@@ -425,11 +497,18 @@ class KpEnv:
 
     async def _cnp_sink(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        tvalid, tready, tdata = dut.cnp_tvalid, dut.cnp_tready, dut.cnp_tdata
+        driven = None
         while True:
-            dut.cnp_tready.value = int(self.rng.random() >= self.cnp_ready_busy)
-            await RisingEdge(dut.clk)
-            if dut.cnp_tvalid.value and dut.cnp_tready.value:
-                value = int(dut.cnp_tdata.value)
+            # a write of the value already driven is left out, because a write each cycle was most of this loop
+            ready = int(self.rng.random() >= self.cnp_ready_busy)
+            if ready != driven:
+                tready.value = ready
+                driven = ready
+            await edge
+            if tvalid.value and tready.value:
+                value = int(tdata.value)
                 self.cnp_seen.append((value & 0xFFFFFF, (value >> 24) & 3))
 
     async def _pfc_mac(self):
@@ -457,24 +536,22 @@ class KpEnv:
 
     async def _protocol_monitor(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        tvalid, tready, tdata, tkeep, tlast, tuser = (dut.host_tvalid, dut.host_tready, dut.host_tdata,
+                                                      dut.host_tkeep, dut.host_tlast, dut.host_tuser)
         held = None
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             if self.in_reset:
                 held = None
                 continue
-            valid = dut.host_tvalid.value
-            ready = dut.host_tready.value
-            if held is not None:
-                now = (int(dut.host_tdata.value), int(dut.host_tkeep.value), int(dut.host_tlast.value),
-                       int(dut.host_tuser.value))
-                if now != held:
-                    self.error(f"host outputs changed while stalled at cycle {self.cycle}")
-            if valid and not ready:
-                held = (int(dut.host_tdata.value), int(dut.host_tkeep.value), int(dut.host_tlast.value),
-                        int(dut.host_tuser.value))
-            else:
-                held = None
+            stalled = bool(tvalid.value) and not tready.value
+            if held is None and not stalled:
+                continue
+            now = (int(tdata.value), int(tkeep.value), int(tlast.value), int(tuser.value))
+            if held is not None and now != held:
+                self.error(f"host outputs changed while stalled at cycle {self.cycle}")
+            held = now if stalled else None
 
     # registers
     async def write(self, addr, value, model=True):

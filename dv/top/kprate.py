@@ -1,6 +1,7 @@
 import random
 from fractions import Fraction
 from functools import lru_cache
+from itertools import compress
 
 from cocotb.triggers import ClockCycles, RisingEdge
 
@@ -186,7 +187,7 @@ class RateEnv(DrivenEnv):
     # scoreboard
     def _host_packet(self, frame):
         lanes = len(frame.tdata)
-        data = bytes(frame.tdata[i] for i in range(lanes) if frame.tkeep[i])
+        data = bytes(compress(frame.tdata, frame.tkeep))
         first = frame.tuser[0]
         last = frame.tuser[lanes - HOST_BYTES]
         meta = Meta.unpack(first, last)
