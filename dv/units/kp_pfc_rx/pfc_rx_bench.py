@@ -82,6 +82,9 @@ class PfcRxBench:
         self.xoff_trace = {}
         self.stuck_trace = {}
         self.valid_trace = {}
+        self.config = None
+        self.en_word = None
+        self.driven = None
 
     async def start(self):
         dut = self.dut
@@ -107,8 +110,14 @@ class PfcRxBench:
         dut.rst_n.value = 1
 
     def apply_config(self):
+        # the lists are packed and written again only when one of them has changed
+        config = (tuple(self.en), tuple(self.rate), tuple(self.limit))
+        if config == self.config:
+            return
         dut = self.dut
-        dut.cs_pfc_rx_en.value = pack(self.en, PRIOS)
+        self.config = config
+        self.en_word = pack(self.en, PRIOS)
+        dut.cs_pfc_rx_en.value = self.en_word
         dut.cs_pfc_rx_rate.value = pack(self.rate, 17)
         dut.cs_pfc_rx_limit.value = pack(self.limit, 16)
 
@@ -118,19 +127,22 @@ class PfcRxBench:
     async def run(self):
         """Samples every cycle after the edge and drives the inputs of the next edge."""
         dut = self.dut
+        rising, falling, read_only = RisingEdge(dut.clk), FallingEdge(dut.clk), ReadOnly()
+        rst_n, tx_pause, busy, xoff, stuck, valid = (dut.rst_n, dut.tx_pause, dut.pr_busy, dut.pr_ev_xoff,
+                                                     dut.pr_stuck, dut.ig_pause_valid)
         while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
+            await rising
+            await read_only
             self.cycle += 1
             k = self.cycle
-            if not int(dut.rst_n.value):
+            if not int(rst_n.value):
                 self.reset_edges.add(k)
-            self.pause_trace[k] = int(dut.tx_pause.value)
-            self.busy_trace[k] = int(dut.pr_busy.value)
-            self.xoff_trace[k] = int(dut.pr_ev_xoff.value)
-            self.stuck_trace[k] = int(dut.pr_stuck.value)
-            self.valid_trace[k] = int(dut.ig_pause_valid.value)
-            await FallingEdge(dut.clk)
+            self.pause_trace[k] = int(tx_pause.value)
+            self.busy_trace[k] = int(busy.value)
+            self.xoff_trace[k] = int(xoff.value)
+            self.stuck_trace[k] = int(stuck.value)
+            self.valid_trace[k] = int(valid.value)
+            await falling
             self.drive(k + 1)
 
     def drive(self, edge):
@@ -142,14 +154,18 @@ class PfcRxBench:
             word = event.enable | (pack(event.times, TIME_W) << PE_TIME_LSB)
             record |= word << (event.port * PE_W)
             self.events.append(event)
-        dut.ig_pause_valid.value = valid
-        dut.ig_pause_event.value = record
         tick = 0
         if self.tick_div:
             tick = int((edge - self.tick_phase) % self.tick_div == 0)
-        dut.cs_tick.value = tick
+        # only this method drives these inputs after start, so an unchanged value is not written again
+        inputs = (valid, record, tick)
+        if inputs != self.driven:
+            dut.ig_pause_valid.value = valid
+            dut.ig_pause_event.value = record
+            dut.cs_tick.value = tick
+            self.driven = inputs
         self.apply_config()
-        self.en_trace[edge] = pack(self.en, PRIOS)
+        self.en_trace[edge] = self.en_word
 
     def send(self, port, enable, times, edge=None):
         """A pause event that the unit samples at the given edge; returns the event."""
