@@ -122,10 +122,35 @@ def roce(qpn, psn=0, opcode=OP_RC_SEND_ONLY, payload=b"", ipv=4, tags=(), ecn=0,
     crc = icrc(l3_bytes)
     if bad_icrc:
         crc = bytes([crc[0] ^ 0x01]) + crc[1:]
-    l3 = ip_layer(ipv, ecn, dscp, options_words) / UDP(sport=sport, dport=ROCE_PORT) / \
-        Raw(bth(opcode, qpn, psn) + bytes(payload) + crc)
-    frame = bytes(l2_header(list(tags), ethertype) / l3)
+    # The ICRC masks both checksums, so the packet is built once and only the UDP checksum is made again
+    # over the ICRC put in.
+    frame = _l2_bytes(_tags_key(tags), ethertype) + with_udp_checksum(l3_bytes[:-4] + crc)
     return pad(frame, pad_to)
+
+
+@lru_cache(maxsize=None)
+def _l2_bytes(tags, ethertype):
+    return bytes(l2_header(list(tags), ethertype))
+
+
+def with_udp_checksum(l3):
+    """Copy of an IP packet that carries UDP with its UDP checksum computed again, 0 sent as 0xFFFF."""
+    data = bytearray(l3)
+    if data[0] >> 4 == 4:
+        udp = (data[0] & 0xF) * 4
+        length = len(data) - udp
+        pseudo = bytes(data[12:20]) + struct.pack(">HH", 17, length)
+    else:
+        udp = 40
+        length = len(data) - udp
+        pseudo = bytes(data[8:40]) + struct.pack(">IxxxB", length, 17)
+    data[udp + 6:udp + 8] = b"\x00\x00"
+    words = pseudo + bytes(data[udp:]) + b"\x00" * (length & 1)
+    total = sum(struct.unpack(f">{len(words) // 2}H", words))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    data[udp + 6:udp + 8] = ((~total & 0xFFFF) or 0xFFFF).to_bytes(2, "big")
+    return bytes(data)
 
 
 def udp_ip(payload=b"", ipv=4, tags=(), ecn=0, dscp=0, dport=5000, options_words=0, pad_to=0):
