@@ -267,8 +267,12 @@ class PowerEnv(DrivenEnv):
         waiting = [None] * self.num_ports
         frames = [bytearray() for _ in range(self.num_ports)]
         grant = 0
+        # only this loop drives pfc_gnt, and a write of an unchanged value would wake the model once more
+        driven = None
         while True:
-            dut.pfc_gnt.value = grant
+            if grant != driven:
+                dut.pfc_gnt.value = grant
+                driven = grant
             await RisingEdge(dut.clk)
             grant = 0
             if self.in_reset:
