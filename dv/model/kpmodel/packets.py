@@ -1,5 +1,6 @@
 import struct
 import zlib
+from functools import lru_cache
 
 from scapy.layers.inet import IP, UDP, TCP, IPOption_NOP
 from scapy.layers.inet6 import IPv6
@@ -22,6 +23,34 @@ OP_UD_SEND_ONLY = 0x64
 
 SRC_MAC = "02:00:00:00:00:01"
 DST_MAC = "02:00:00:00:00:02"
+
+
+@lru_cache(maxsize=None)
+def _ramp_period(start, step):
+    return bytes((start + step * i) & 0xFF for i in range(256))
+
+
+def ramp(start, step, length):
+    """Bytes (start + step * i) & 0xFF for i from 0 to length - 1."""
+    if length <= 0:
+        return b""
+    period = _ramp_period(start & 0xFF, step & 0xFF)
+    return (period * (length // 256 + 1))[:length]
+
+
+def _tags_key(tags):
+    return tuple(tuple(tag) for tag in tags)
+
+
+@lru_cache(maxsize=None)
+def _roce_header_len(ipv, tags, options_words):
+    # the header length does not depend on the QPN, PSN, opcode or IP field values
+    return len(roce(0, ipv=ipv, tags=tags, options_words=options_words))
+
+
+@lru_cache(maxsize=None)
+def _udp_header_len(ipv, tags):
+    return len(udp_ip(ipv=ipv, tags=tags))
 
 
 def fcs(frame):
@@ -93,10 +122,35 @@ def roce(qpn, psn=0, opcode=OP_RC_SEND_ONLY, payload=b"", ipv=4, tags=(), ecn=0,
     crc = icrc(l3_bytes)
     if bad_icrc:
         crc = bytes([crc[0] ^ 0x01]) + crc[1:]
-    l3 = ip_layer(ipv, ecn, dscp, options_words) / UDP(sport=sport, dport=ROCE_PORT) / \
-        Raw(bth(opcode, qpn, psn) + bytes(payload) + crc)
-    frame = bytes(l2_header(list(tags), ethertype) / l3)
+    # The ICRC masks both checksums, so the packet is built once and only the UDP checksum is made again
+    # over the ICRC put in.
+    frame = _l2_bytes(_tags_key(tags), ethertype) + with_udp_checksum(l3_bytes[:-4] + crc)
     return pad(frame, pad_to)
+
+
+@lru_cache(maxsize=None)
+def _l2_bytes(tags, ethertype):
+    return bytes(l2_header(list(tags), ethertype))
+
+
+def with_udp_checksum(l3):
+    """Copy of an IP packet that carries UDP with its UDP checksum computed again, 0 sent as 0xFFFF."""
+    data = bytearray(l3)
+    if data[0] >> 4 == 4:
+        udp = (data[0] & 0xF) * 4
+        length = len(data) - udp
+        pseudo = bytes(data[12:20]) + struct.pack(">HH", 17, length)
+    else:
+        udp = 40
+        length = len(data) - udp
+        pseudo = bytes(data[8:40]) + struct.pack(">IxxxB", length, 17)
+    data[udp + 6:udp + 8] = b"\x00\x00"
+    words = pseudo + bytes(data[udp:]) + b"\x00" * (length & 1)
+    total = sum(struct.unpack(f">{len(words) // 2}H", words))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    data[udp + 6:udp + 8] = ((~total & 0xFFFF) or 0xFFFF).to_bytes(2, "big")
+    return bytes(data)
 
 
 def udp_ip(payload=b"", ipv=4, tags=(), ecn=0, dscp=0, dport=5000, options_words=0, pad_to=0):
@@ -117,7 +171,7 @@ def tcp_ip(payload=b"", ipv=4, tags=(), ecn=0, pad_to=0):
 def raw_l2(length, ethertype=0x88B5, tags=(), seed=0):
     """A non-IP frame of length bytes without FCS."""
     header = bytes(l2_header(list(tags), ethertype))
-    body = bytes((seed + i * 7) & 0xFF for i in range(max(length - len(header), 0)))
+    body = ramp(seed, 7, length - len(header))
     return (header + body)[:length]
 
 
@@ -130,17 +184,15 @@ def pad(frame, pad_to):
 def roce_sized(qpn, frame_len, psn=0, ipv=4, tags=(), ecn=0, dscp=0, options_words=0, bad_icrc=False,
                opcode=OP_RC_SEND_ONLY):
     """RoCEv2 frame of exactly frame_len bytes without FCS, padded when the minimum is larger."""
-    header = roce(qpn, psn=psn, opcode=opcode, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp, options_words=options_words)
-    extra = frame_len - len(header)
-    payload = bytes((psn + i) & 0xFF for i in range(max(extra, 0)))
+    extra = frame_len - _roce_header_len(ipv, _tags_key(tags), options_words)
+    payload = ramp(psn, 1, extra)
     return roce(qpn, psn=psn, opcode=opcode, payload=payload, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp,
                 options_words=options_words, pad_to=frame_len, bad_icrc=bad_icrc)
 
 
 def udp_sized(frame_len, ipv=4, tags=(), ecn=0, dscp=0, seed=0):
-    header = udp_ip(ipv=ipv, tags=tags, ecn=ecn, dscp=dscp)
-    extra = frame_len - len(header)
-    payload = bytes((seed + 3 * i) & 0xFF for i in range(max(extra, 0)))
+    extra = frame_len - _udp_header_len(ipv, _tags_key(tags))
+    payload = ramp(seed, 3, extra)
     return udp_ip(payload, ipv=ipv, tags=tags, ecn=ecn, dscp=dscp, pad_to=frame_len)
 
 
