@@ -47,6 +47,7 @@ ifneq ($(words $(ALL_TESTS)),$(words $(sort $(ALL_TESTS))))
 $(error a test name is declared twice: $(ALL_TESTS))
 endif
 
+include tools/jobs.mk
 include tools/lint.mk
 include tools/elab.mk
 include tools/sim.mk

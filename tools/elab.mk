@@ -39,7 +39,7 @@ elab-$(1): $(ELAB_DIR)/cells.v $(ELAB_DIR)/cells_wire.v | elab-tools
 	@test -f $($(1).FILES) || { echo "error: $($(1).FILES) is missing, so $(1) cannot be checked" >&2; exit 1; }
 	@mkdir -p $(ELAB_DIR)/$(1)
 	@grep -v '/$(CLOCK_GATE_MODULE)\.v$$$$' $($(1).FILES) > $(ELAB_DIR)/$(1)/files_wire.f
-	@status=0; \
+	@$$(call job_timer,$(ELAB_DIR)/$(1)/gatesyn); status=0; \
 	gatesyn lint --top $(RTL_TOP) --rules chip --no-latches --blackbox $(CLOCK_GATE_MODULE) \
 	  --ours $(ELAB_DIR)/cells.v --empty-blackboxes \
 	  $(addprefix -G ,$($(1).PARAMS)) $(addprefix +incdir+,$(RTL_INCDIRS)) -f $($(1).FILES) \

@@ -6,6 +6,7 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 3600
 FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
 FORMAL_TARGETS :=
+include tools/jobs.mk
 
 # Left out of CI: the link unit's bmc to 14 steps, which did not end within the hour,
 # and the PFC bmc runs, whose assertions the prove runs of kp_pfc show at every depth.
@@ -24,7 +25,7 @@ define formal_run
 .PHONY: formal-$(2)
 formal-$(2): | formal-tools
 	@mkdir -p $(FORMAL_DIR)
-	@start=$$$$(date +%s); status=0; cd $(dir $(1)) && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_DIR))/$(2) \
+	@$$(call job_timer,$(abspath $(FORMAL_DIR))/$(2)); start=$$$$(date +%s); status=0; cd $(dir $(1)) && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_DIR))/$(2) \
 	  $(notdir $(1)) $(3) > $(abspath $(FORMAL_DIR))/$(2).log 2>&1 || status=$$$$?; \
 	if [ $$$$status = 0 ] && grep -q 'DONE (PASS' $(abspath $(FORMAL_DIR))/$(2).log; then \
 	  echo "formal $(2)  pass  $$$$(( $$$$(date +%s) - start )) s"; \

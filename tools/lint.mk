@@ -28,7 +28,7 @@ lint-$(1): lint-$(1)-verilator lint-$(1)-slang
 lint-$(1)-verilator: $(LINT_DIR)/waivers.vlt | lint-tools
 	@test -f $($(1).FILES) || { echo "error: $($(1).FILES) is missing, so $(1) cannot be linted" >&2; exit 1; }
 	@mkdir -p $(LINT_DIR)/$(1)
-	@status=0; \
+	@$$(call job_timer,$(LINT_DIR)/$(1)/verilator); status=0; \
 	verilator --lint-only -Wall $(LINT_DIR)/waivers.vlt --top-module $(RTL_TOP) $(addprefix -G,$($(1).PARAMS)) \
 	  $(addprefix +incdir+,$(RTL_INCDIRS)) -f $($(1).FILES) > $(LINT_DIR)/$(1)/verilator.log 2>&1 || status=1; \
 	if [ $$$$status != 0 ] || grep -q -E '^%(Warning|Error)' $(LINT_DIR)/$(1)/verilator.log; then \
@@ -38,7 +38,7 @@ lint-$(1)-verilator: $(LINT_DIR)/waivers.vlt | lint-tools
 lint-$(1)-slang: $(LINT_DIR)/waivers.slang | lint-tools
 	@test -f $($(1).FILES) || { echo "error: $($(1).FILES) is missing, so $(1) cannot be linted" >&2; exit 1; }
 	@mkdir -p $(LINT_DIR)/$(1)
-	@status=0; \
+	@$$(call job_timer,$(LINT_DIR)/$(1)/slang); status=0; \
 	slang --top $(RTL_TOP) $(addprefix -G ,$($(1).PARAMS)) $(addprefix +incdir+,$(RTL_INCDIRS)) \
 	  -Wextra -f $(LINT_DIR)/waivers.slang -f $($(1).FILES) > $(LINT_DIR)/$(1)/slang.log 2>&1 || status=1; \
 	if [ $$$$status != 0 ] || grep -q -E '(warning|error):' $(LINT_DIR)/$(1)/slang.log || \

@@ -88,7 +88,8 @@ $(BUILD)/$(1)/verilator/config: FORCE | sim-tools
 
 $(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV) $(VERILATOR_PRIME)
 	@echo "build  $(1)  verilator"
-	@[ -z "$$(DRY_RUN)" ] || exit 0; rm -rf $$(@D) && mkdir -p $$(@D) && . $(COCOTB_ENV) && \
+	@[ -z "$$(DRY_RUN)" ] || exit 0; $$(call job_timer,$(BUILD)/$(1)/verilator/build); \
+	rm -rf $$(@D) && mkdir -p $$(@D) && . $(COCOTB_ENV) && \
 	verilator $$(VERILATOR_BUILD_FLAGS) -Mdir $$(@D) $$(call sim_design_args,$(1)) $$(call sim_covers,$(1)) \
 	  -LDFLAGS "-Wl,-rpath,$$$$COCOTB_LIB_DIR -L$$$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
 	  $$$$COCOTB_SHARE/lib/verilator/verilator.cpp > $(BUILD)/$(1)/verilator/build.log 2>&1 && \
@@ -165,7 +166,7 @@ define verilator_prime
 $(BUILD)/$(1)/obj/Vtop: | $(COCOTB_ENV)
 	@mkdir -p $$(@D)
 	@echo '$$(RUNTIME_SOURCE.$(1))' > $$(@D)/../kp_runtime.v
-	@[ -z "$$(DRY_RUN)" ] || exit 0; . $(COCOTB_ENV) && \
+	@[ -z "$$(DRY_RUN)" ] || exit 0; $$(call job_timer,$(BUILD)/$(1)/build); . $(COCOTB_ENV) && \
 	verilator $$(VERILATOR_BUILD_FLAGS) -Mdir $$(@D) --top kp_runtime $$(@D)/../kp_runtime.v \
 	  -LDFLAGS "-Wl,-rpath,$$$$COCOTB_LIB_DIR -L$$$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
 	  $$$$COCOTB_SHARE/lib/verilator/verilator.cpp > $$(@D)/../build.log 2>&1 && \
