@@ -26,19 +26,24 @@ endif
 # A copy takes the shared venv and ccache but not the runtime model, which the
 # copy would otherwise build first, and it builds without coverage, which no row
 # reads. A failed make in the copy is judged from the run's own files, so its exit
-# status is not used here.
+# status is not used here. A row whose test names cases (test:case,case) runs
+# those cases only.
+# The copies compile with ccache's base folder set above them, so that a copy's
+# C++ that its fault leaves unchanged hashes as in every other copy and is taken
+# from the cache.
 define mutant_run
 .PHONY: mutant-$(1)
 mutant-$(1): | sim-tools mutant-tools
 	@$(PYTHON) $(MUTANT_SCRIPT) prepare $(1) $(MUTANT_DIR)/$(1)
 	@if [ ! -f $(MUTANT_DIR)/$(1)/verdict ]; then \
+	  $(if $(3),COCOTB_TEST_FILTER='[.]($(subst $(comma),|,$(3)))\b') CCACHE_BASEDIR=$(abspath $(MUTANT_DIR)) \
 	  $(MAKE) --no-print-directory -C $(MUTANT_DIR)/$(1) VENV=$(abspath $(VENV)) \
 	    CCACHE_DIR=$(abspath $(BUILD))/ccache VERILATOR_PRIME= SIM_COVERAGE=no TEST_TIMEOUT=$(MUTANT_TIMEOUT) \
 	    run.$(2).verilator > $(MUTANT_DIR)/$(1)/make.log 2>&1 || true; fi
 	@$(PYTHON) $(MUTANT_SCRIPT) judge --jobs $(MUTANT_EQY_JOBS) $(1) $(MUTANT_DIR)/$(1)
 endef
 
-$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_run,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_run,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))),$(word 3,$(subst :, ,$(row))))))
 
 .PHONY: mutants mutant-tools
 mutant-tools:

@@ -23,6 +23,7 @@ HEADER = """\
 # the RTL itself, and names the test that must fail on it.
 # Rows are drawn by dv/mutants/mutants.py draw (seed {seed}); the test column is
 # chosen by hand and the result column is kept by hand after a run of make mutants.
+# A test written as test:case,case runs only the named cases of the test.
 # Rows m41 to m46 are not drawn. They were chosen by hand, each for a fault that
 # had been planted by hand in a copy or for a compare that no drawn row changed,
 # and later draws number their rows after them.
@@ -348,6 +349,12 @@ def draw(arguments):
 
 # one row's run
 
+def test_of(row):
+    """The row's test and the cases of it that the row runs, none named for all."""
+    test, _, cases = row["test"].partition(":")
+    return test, [case for case in cases.split(",") if case]
+
+
 def find_row(identifier):
     for row in read_table()[0]:
         if row["id"] == identifier:
@@ -365,7 +372,7 @@ def remove(path):
 def prepare(arguments):
     row = find_row(arguments.id)
     folder = pathlib.Path(arguments.folder)
-    for name in COPIED + ["verdict", "equivalence", "eqy", "start", "seconds", "build/" + row["test"]]:
+    for name in COPIED + ["verdict", "equivalence", "eqy", "start", "seconds", "build/" + test_of(row)[0]]:
         remove(folder / name)
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "start").write_text(f"{time.time():.0f}\n")
@@ -451,7 +458,8 @@ def judge(arguments):
 
 
 def classify(results, row, folder):
-    run = folder / "build" / row["test"] / "verilator"
+    test, named = test_of(row)
+    run = folder / "build" / test / "verilator"
     if not (run / "rc").exists():
         return "no result", "the test left no exit status"
     rc = (run / "rc").read_text().strip()
@@ -460,8 +468,8 @@ def classify(results, row, folder):
     if rc in ("124", "137"):
         return "timed out", f"exit {rc} after the wall-clock limit"
     known = results.read_known_issues(ROOT / "dv" / "known_issues.txt", [])
-    outcomes = results.read_run(f"{row['test']}:verilator:{run}")
-    cases = [outcome for outcome in outcomes if outcome.name != row["test"]]
+    outcomes = results.read_run(f"{test}:verilator:{run}")
+    cases = [outcome for outcome in outcomes if outcome.name != test]
     killers = [case for case in cases if case.status == "failed" and not results.known_reason(known, case.name)]
     if killers:
         return "killed", f"{killers[0].name}: {killers[0].message}"
@@ -470,9 +478,13 @@ def classify(results, row, folder):
     for line in log.read_text(errors="replace").splitlines() if log.exists() else []:
         if "Assertion failed" in line:
             return "killed", line.strip()
-    run_failures = [outcome for outcome in outcomes if outcome.name == row["test"]]
+    run_failures = [outcome for outcome in outcomes if outcome.name == test]
     if run_failures:
         return "no result", run_failures[0].message
+    # a named case that is gone from the test would otherwise leave the row with fewer cases
+    missing = [case for case in named if not any(outcome.name.endswith("." + case) for outcome in cases)]
+    if missing:
+        return "no result", f"the named cases {', '.join(missing)} did not run"
     if not any(case.status == "passed" for case in cases):
         return "no result", "no test passed or failed"
     return "survived", f"{sum(case.status == 'passed' for case in cases)} tests passed"
