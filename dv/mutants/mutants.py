@@ -482,7 +482,7 @@ def classify(results, row, folder):
     if run_failures:
         return "no result", run_failures[0].message
     # a named case that is gone from the test would otherwise leave the row with fewer cases
-    missing = [case for case in named if not any(outcome.name.endswith("." + case) for outcome in cases)]
+    missing = [case for case in named if not any(re.search(rf"[.]{re.escape(case)}(/|$)", outcome.name) for outcome in cases)]
     if missing:
         return "no result", f"the named cases {', '.join(missing)} did not run"
     if not any(case.status == "passed" for case in cases):
