@@ -16,8 +16,14 @@ sim_design_args = --top $($(1).TOP) $(addprefix -G,$($(1).PARAMS)) \
   $(call sim_sources,$(1))
 sim_key = $(subst =,~,$(subst $(space),|,$(strip $($(1).TOP) $($(1).PARAMS) $($(1).INCDIRS) $($(1).DEFINES) $(call sim_sources,$(1)))))
 
-VERILATOR_BUILD_FLAGS := --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
+VERILATOR_BUILD_FLAGS := --cc --exe --vpi --prefix Vtop -o Vtop \
   --assert --timing --timescale $(SIM_TIMESCALE) -Wno-fatal -Werror-IMPLICIT --x-assign unique --x-initial unique
+# The top-level models make public only the internals that sim_public.vlt names,
+# which runs them faster than --public-flat-rw, and unit models keep every signal
+# public for their benches.
+SIM_PUBLIC := tools/sim_public.vlt
+sim_public = $(if $(filter $(RTL_TOP),$($(1).TOP)),$(SIM_PUBLIC),--public-flat-rw)
+
 VERILATOR_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(1)
 
 # Line and branch coverage and the checkers' cover points are collected in every
@@ -83,14 +89,15 @@ $(1).MODEL := $(BUILD)/$$(MODEL_OWNER.$$(call sim_key,$(1)))/verilator
 ifeq ($$($(1).MODEL),$(BUILD)/$(1)/verilator)
 $(BUILD)/$(1)/verilator/config: FORCE | sim-tools
 	@mkdir -p $$(@D)
-	@{ echo '$$(VERILATOR_BUILD_FLAGS) $$(call sim_design_args,$(1)) $$(call sim_covers,$(1))'; verilator --version; cocotb-config --version; } > $$@.new
+	@{ echo '$$(VERILATOR_BUILD_FLAGS) $$(call sim_public,$(1)) $$(call sim_design_args,$(1)) $$(call sim_covers,$(1))'; \
+	  $$(if $$(filter $(SIM_PUBLIC),$$(call sim_public,$(1))),cat $(SIM_PUBLIC);) verilator --version; cocotb-config --version; } > $$@.new
 	@if cmp -s $$@.new $$@; then rm $$@.new; else mv $$@.new $$@; fi
 
 $(BUILD)/$(1)/verilator/obj/Vtop: $(BUILD)/$(1)/verilator/config | $(COCOTB_ENV) $(VERILATOR_PRIME)
 	@echo "build  $(1)  verilator"
 	@[ -z "$$(DRY_RUN)" ] || exit 0; $$(call job_timer,$(BUILD)/$(1)/verilator/build); \
 	rm -rf $$(@D) && mkdir -p $$(@D) && . $(COCOTB_ENV) && \
-	verilator $$(VERILATOR_BUILD_FLAGS) -Mdir $$(@D) $$(call sim_design_args,$(1)) $$(call sim_covers,$(1)) \
+	verilator $$(VERILATOR_BUILD_FLAGS) $$(call sim_public,$(1)) -Mdir $$(@D) $$(call sim_design_args,$(1)) $$(call sim_covers,$(1)) \
 	  -LDFLAGS "-Wl,-rpath,$$$$COCOTB_LIB_DIR -L$$$$COCOTB_LIB_DIR -lcocotbvpi_verilator" \
 	  $$$$COCOTB_SHARE/lib/verilator/verilator.cpp > $(BUILD)/$(1)/verilator/build.log 2>&1 && \
 	$$(MAKE) -s -C $$(@D) -f Vtop.mk $$(VERILATOR_MAKE_FLAGS) >> $(BUILD)/$(1)/verilator/build.log 2>&1 && touch $$@ && \
