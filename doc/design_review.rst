@@ -207,8 +207,8 @@ sign-off runs from an unknown start. D-14 to D-16 were traced in the RTL
 started from X, and D-17 in the netlist. D-20 and D-21 came from a later
 reading of the specification, and the top-level tests named in their rows
 failed before the fix. D-22 came from reading the RTL against what a scan test
-needs. These faults were found and fixed, except where the last column says
-otherwise.
+needs. D-23 came from a seeded random top-level test that failed on it. These
+faults were found and fixed, except where the last column says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -490,6 +490,22 @@ otherwise.
        states (Ports, Test), so the block is reset after a scan test.
      - Top-level tests ``top_scan`` and ``top_kp4_scan``, and the power tests
        with it low.
+   * - D-23
+     - KP1, DRR priority 7 with a quantum of 2048 emptied with 1,547 bytes of
+       credit left, and its quantum was then written 0. An emptied priority
+       kept its credit until the next new round, and a quantum of 0 did not
+       drop it, so two frames that reached the priority 32 and 46 cycles
+       after the write were served (1,018 and 62 bytes).
+     - medium
+     - A positive deficit is reset in every cycle in which the priority's
+       quantum is 0, and the quantum also gates the pick in the cycle the
+       write lands, so a quantum of 0 never serves its priority (Interface,
+       Scheduling and host output).
+     - Unit tests ``sched_kp1`` and ``sched_kp4``
+       (``zero_quantum_parks_priority``), the checker assertions
+       ``a_zero_quantum_no_pick`` and ``a_zero_quantum_no_credit``, and
+       top-level test ``top_carve_random``, which failed at seed 31 before
+       the fix.
 
 PFC reception
 -------------

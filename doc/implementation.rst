@@ -197,7 +197,10 @@ Deficit replenish      Each class sums its deficit for every outcome of the cycl
                        and a strict class), both for the next deficit and for the one a
                        new round would give, and forms the sign flags of each sum. The
                        strict mask and the replenish decision then pick a sum and its
-                       flags, so neither passes through an adder.
+                       flags, so neither passes through an adder. A class whose quantum
+                       is 0 takes the reset deficit while its deficit is positive, and
+                       the quantum also gates its pick, because its flags still show
+                       the old credit in the cycle a write of 0 lands.
 Queue heads            Each queue's head register is updated from its own bit of the
 (``kp_link_queue``)    one-hot pick and its own single-packet flag, so no net of the
                        pick reaches every head. The dequeued head, its bank and the

@@ -1,7 +1,8 @@
 module kp_sched_arb_chk #(
     parameter int PRIOS = 8,
     parameter int DEFICIT_W = 20,
-    parameter int PEND_W = 3
+    parameter int PEND_W = 3,
+    parameter int QUANTUM_W = 16
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -10,7 +11,9 @@ module kp_sched_arb_chk #(
     input logic                       lk_deq_done,
     input logic [2:0]                 sc_done_prio,
     input logic [PRIOS*PEND_W-1:0]    sc_pend_q,
-    input logic [PRIOS*DEFICIT_W-1:0] sc_deficit_q
+    input logic [PRIOS*DEFICIT_W-1:0] sc_deficit_q,
+    input logic [PRIOS-1:0]           cs_strict_mask,
+    input logic [PRIOS*QUANTUM_W-1:0] cs_drr_quantum
 );
 
   // every charge belongs to a dequeue in flight
@@ -31,6 +34,17 @@ module kp_sched_arb_chk #(
     a_deficit_range :
     assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
         (deficit <= 65535) && (deficit >= -((1 << PEND_W) * 16383)));
+
+    // a quantum of 0 never serves its priority and leaves it no credit
+    wire quantum_zero = cs_drr_quantum[p*QUANTUM_W+:QUANTUM_W] == 0;
+
+    a_zero_quantum_no_pick :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        sc_take && (sc_sel_prio == p) && !cs_strict_mask[p] |-> !quantum_zero);
+
+    a_zero_quantum_no_credit :
+    assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+        quantum_zero |=> deficit <= 0);
   end
 
 endmodule
@@ -38,14 +52,17 @@ endmodule
 bind kp_sched_arb kp_sched_arb_chk #(
     .PRIOS    (KP_PRIOS),
     .DEFICIT_W(DEFICIT_W),
-    .PEND_W   (PEND_W)
+    .PEND_W   (PEND_W),
+    .QUANTUM_W(QUANTUM_W)
 ) u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .sc_take     (sc_take),
-    .sc_sel_prio (sc_sel_prio),
-    .lk_deq_done (lk_deq_done),
-    .sc_done_prio(sc_done_prio),
-    .sc_pend_q   (sc_pend_q),
-    .sc_deficit_q(sc_deficit_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sc_take       (sc_take),
+    .sc_sel_prio   (sc_sel_prio),
+    .lk_deq_done   (lk_deq_done),
+    .sc_done_prio  (sc_done_prio),
+    .sc_pend_q     (sc_pend_q),
+    .sc_deficit_q  (sc_deficit_q),
+    .cs_strict_mask(cs_strict_mask),
+    .cs_drr_quantum(cs_drr_quantum)
 );

@@ -171,14 +171,18 @@ module kp_sched_arb (
   reg [KP_PRIOS-1:0] sc_rep_elig;
   reg [KP_PRIOS-1:0] sc_pend_zero;
   reg [KP_PRIOS-1:0] sc_others_bit;
+  reg [KP_PRIOS-1:0] sc_quantum_live;
 
+  // a class whose quantum was just written 0 still holds its credit flags for one cycle,
+  // so the quantum itself also gates the pick
   always @(*) begin
     for (e = 0; e < KP_PRIOS; e = e + 1) begin
+      sc_quantum_live[e] = cs_drr_quantum[e*QUANTUM_W+:QUANTUM_W] != {QUANTUM_W{1'b0}};
       sc_pend_zero[e] = sc_pend_q[e*PEND_W+:PEND_W] == {PEND_W{1'b0}};
       sc_others_bit = ~({{(KP_PRIOS - 1) {1'b0}}, 1'b1} << e);
-      sc_run_elig[e] = !cs_strict_mask[e] && sc_class_ready[e] && sc_def_pos_q[e] &&
+      sc_run_elig[e] = !cs_strict_mask[e] && sc_quantum_live[e] && sc_class_ready[e] && sc_def_pos_q[e] &&
         (sc_pend_zero[e] || sc_def_big_q[e] || ((sc_run_credit & sc_others_bit) == {KP_PRIOS{1'b0}}));
-      sc_rep_elig[e] = !cs_strict_mask[e] && sc_class_ready[e] && sc_def_rep_pos_q[e] &&
+      sc_rep_elig[e] = !cs_strict_mask[e] && sc_quantum_live[e] && sc_class_ready[e] && sc_def_rep_pos_q[e] &&
         (sc_pend_zero[e] || sc_def_rep_big_q[e] || ((sc_rep_credit & sc_others_bit) == {KP_PRIOS{1'b0}}));
     end
   end
@@ -309,7 +313,9 @@ module kp_sched_arb (
       // outcome pick
       sc_def_strict = cs_strict_mask[d];
       sc_def_refill = sc_replenish && sc_drr_busy[d];
-      sc_def_clear = sc_replenish && !sc_drr_busy[d] && sc_def_pos_q[d];
+      // Credit left from before the quantum was written 0 is dropped, because an emptied
+      // class keeps its credit until the next round and would spend it when it fills again.
+      sc_def_clear = sc_def_pos_q[d] && ((sc_replenish && !sc_drr_busy[d]) || !sc_quantum_live[d]);
 
       if (sc_def_strict) begin
         sc_deficit_next[d*DEFICIT_W+:DEFICIT_W] = {DEFICIT_W{1'b0}};

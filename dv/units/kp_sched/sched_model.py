@@ -5,7 +5,8 @@ scheduler sees: strict priorities first, then deficit round robin per priority w
 a new round when no busy priority has credit left, and round robin over the ports
 of one priority. A dequeue is charged when its length is reported. A priority with
 an uncharged dequeue is served again only if its deficit covers a maximum frame or
-no other busy priority has credit.
+no other busy priority has credit. A priority with a quantum of 0 is never served,
+and its credit is dropped.
 """
 
 import re
@@ -63,6 +64,8 @@ class ArbiterModel:
         self.deficit = [0] * PRIOS
         self.pend = [0] * PRIOS
         self.min_deficit = [0] * PRIOS
+        # the scheduler judges a new round with the quanta of the cycle before
+        self.last_quanta = [0] * PRIOS
 
     def step(self, nonempty, deq_ready, done, strict_mask, quanta):
         """Returns the expected dequeue (qid or None) and advances one cycle."""
@@ -89,11 +92,11 @@ class ArbiterModel:
             if ready[top]:
                 sel = top
         else:
-            credit = [self.deficit[p] + (quanta[p] if replenish else 0) for p in range(PRIOS)]
+            credit = [self.deficit[p] + (self.last_quanta[p] if replenish else 0) for p in range(PRIOS)]
             for i in range(PRIOS):
                 p = (self.cur + i) % PRIOS
                 others = any(drr_busy[o] and credit[o] > 0 for o in range(PRIOS) if o != p)
-                if (not strict[p] and ready[p] and credit[p] > 0
+                if (not strict[p] and quanta[p] != 0 and ready[p] and credit[p] > 0
                         and (self.pend[p] == 0 or credit[p] > MAX_FRAME or not others)):
                     sel = p
                     break
@@ -117,6 +120,8 @@ class ArbiterModel:
                     self.deficit[p] += quanta[p]
                 elif self.deficit[p] > 0:
                     self.deficit[p] = 0
+            if quanta[p] == 0 and self.deficit[p] > 0:
+                self.deficit[p] = 0
             if done is not None and done[0] % PRIOS == p:
                 self.deficit[p] -= done[1]
             self.min_deficit[p] = min(self.min_deficit[p], self.deficit[p])
@@ -129,6 +134,7 @@ class ArbiterModel:
         if done is not None:
             self.pend[done[0] % PRIOS] -= 1
         self.last_qid = choice
+        self.last_quanta = list(quanta)
         return choice
 
 

@@ -318,6 +318,63 @@ async def drr_rate_unequal_quanta(dut):
     bench.finish()
 
 
+def set_quantum(bench, prio, value):
+    """Writes one quantum between two cycles, for the scheduler and the model alike."""
+    quanta = list(bench.cfg.quanta)
+    quanta[prio] = value
+    bench.cfg.quanta = tuple(quanta)
+    bench.dut.cs_drr_quantum.value = sum(q << (16 * p) for p, q in enumerate(quanta))
+
+
+@cocotb.test()
+async def zero_quantum_parks_priority(dut):
+    """A priority whose quantum is written 0 after it emptied with credit left is not served when
+    packets reach it again, nor while its quantum toggles under a backlog, and drains once its
+    quantum is restored."""
+    random.seed(24)
+    parked = PRIOS - 1
+    cfg = Config(host_pattern="always", done_latency=(1, 3), quanta=(2048,) * PRIOS)
+    bench = await start(dut, cfg)
+
+    # credit left over from one short packet
+    bench.add(random_packet(parked, 64))
+    await bench.drain()
+    set_quantum(bench, parked, 0)
+    parked_from = bench.cycle
+    await bench.run(20)
+
+    ports = range(bench.num_ports)
+    parked_qids = [port * PRIOS + parked for port in ports]
+    for qid in parked_qids:
+        for _ in range(3):
+            bench.add(random_packet(qid, random.choice((64, 300))))
+    others = backlog_producer([port * PRIOS + prio for port in ports for prio in (0, 3)], 2, [64, 200, 1500])
+    await bench.run(3000, others)
+
+    # quantum toggled under a backlog of every priority
+    zero_cycles = set(range(parked_from, bench.cycle))
+    backlog = backlog_producer([port * PRIOS + prio for port in ports for prio in (0, 3, parked)], 2,
+                               [64, 200, 1500])
+    for _ in range(30):
+        set_quantum(bench, parked, 2048)
+        await bench.run(random.randint(50, 300), backlog)
+        set_quantum(bench, parked, 0)
+        start_cycle = bench.cycle
+        await bench.run(random.randint(1, 80), backlog)
+        zero_cycles.update(range(start_cycle, bench.cycle))
+
+    served_zero = [(c, p.qid) for c, p in zip(bench.deq_cycles, bench.served)
+                   if p.qid % PRIOS == parked and c in zero_cycles]
+    assert not served_zero, f"served with a quantum of 0 (cycle, queue): {served_zero[:4]}"
+    served_parked = sum(1 for p in bench.served if p.qid % PRIOS == parked)
+    dut._log.info("%d packets of the parked priority served while its quantum was 2048", served_parked)
+    assert served_parked > 20
+
+    set_quantum(bench, parked, 2048)
+    await bench.drain()
+    bench.finish()
+
+
 @cocotb.test()
 async def credit_ready_after_reset(dut):
     """cr_tready stays low in reset and in the first cycle after it, and no return is lost there."""
