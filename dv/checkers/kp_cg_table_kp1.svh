@@ -2,7 +2,7 @@
 // Regenerate it with make cg-tables after every change of the RTL.
 // 434 gates, 56298 gated register bits, 5991 on the free-running clock
 
-localparam logic [63:0] CG_RTL_DIGEST = 64'hd60c07f9910c8203;
+localparam logic [63:0] CG_RTL_DIGEST = 64'h7bb157468c9824ec;
 localparam int CG_GATES = 434;
 localparam longint CG_FREE_BITS = 5991;
 localparam longint CG_TOTAL_BITS = 62289;
