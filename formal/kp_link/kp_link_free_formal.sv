@@ -24,7 +24,7 @@ module kp_link_free_formal #(
   logic rst_n = 1'b0;
   always_ff @(posedge clk) rst_n <= 1'b1;
 
-  wire fl_avail;
+  wire fl_avail_next;
   wire [ROW_W-1:0] fl_head;
   wire fl_push1_room;
   wire fl_live;
@@ -38,7 +38,10 @@ module kp_link_free_formal #(
   wire awake = !sleep_q && wake_q == 3'(WAKE_CYCLES);
 
   // the unit pops only an available head and frees only allocated rows
+  // The unit registers the head flag from fl_avail_next, which the bound checker
+  // holds equal to this one, so the proof takes the head cache's own count.
   logic [ROWS-1:0] allocated_q;
+  wire fl_avail = dut.head_count_q != '0;
   wire pop = in_pop && fl_avail;
   wire push0 = in_push0;
   wire push1 = in_push1 && fl_push1_room;
@@ -64,7 +67,7 @@ module kp_link_free_formal #(
       .fl_push0_row(in_push0_row),
       .fl_push1_valid(push1),
       .fl_push1_row(in_push1_row),
-      .fl_avail(fl_avail),
+      .fl_avail_next(fl_avail_next),
       .fl_head(fl_head),
       .fl_push1_room(fl_push1_room),
       .fl_live(fl_live),
