@@ -167,6 +167,29 @@ async def write_set(env, values, commit):
         await env.write(regs.COMMIT, 1)
 
 
+async def drain_step(env, model, script, outcomes, collected, label):
+    """Take the step's packets with their chosen outcomes, then drain the host and credits."""
+    env.model = model
+    for event in script:
+        if event[0] != "frame":
+            continue
+        record = event[1]
+        record.outcome = outcomes[id(record)]
+        if record.outcome.forwarded:
+            key = (record.outcome.meta.port, record.outcome.meta.qprio)
+            env.expected.setdefault(key, deque()).append(record.outcome)
+    for frame in collected:
+        env._host_packet(frame)
+    for key, queue in env.expected.items():
+        if queue:
+            env.error(f"{label}: {len(queue)} packets of queue {key} not delivered")
+            queue.clear()
+    env.credit_hold = False
+    while env.credit_queue:
+        await ClockCycles(env.dut.clk, 16)
+    await ClockCycles(env.dut.clk, 64)
+
+
 async def run_step(env, index, offset, check_mixes):
     dut = env.dut
     beats = FRAME_BEATS[env.num_ports]
@@ -306,25 +329,7 @@ async def run_step(env, index, offset, check_mixes):
             raise CheckError(env.errors[-1])
 
     # the step's packets against the chosen outcomes, then the host and credits drain
-    env.model = model
-    for event in script:
-        if event[0] != "frame":
-            continue
-        record = event[1]
-        record.outcome = outcomes[id(record)]
-        if record.outcome.forwarded:
-            key = (record.outcome.meta.port, record.outcome.meta.qprio)
-            env.expected.setdefault(key, deque()).append(record.outcome)
-    for frame in collected:
-        env._host_packet(frame)
-    for key, queue in env.expected.items():
-        if queue:
-            env.error(f"offset {offset}: {len(queue)} packets of queue {key} not delivered")
-            queue.clear()
-    env.credit_hold = False
-    while env.credit_queue:
-        await ClockCycles(dut.clk, 16)
-    await ClockCycles(dut.clk, 64)
+    await drain_step(env, model, script, outcomes, collected, f"offset {offset}")
     return boundary, bvalid, [record.start_cycle for record in train]
 
 
@@ -587,25 +592,7 @@ async def carve_step(env, index, move, offset):
             raise CheckError(env.errors[-1])
 
     # the step's packets against the chosen outcomes, then the host and credits drain
-    env.model = model
-    for event in script:
-        if event[0] != "frame":
-            continue
-        record = event[1]
-        record.outcome = outcomes[id(record)]
-        if record.outcome.forwarded:
-            key = (record.outcome.meta.port, record.outcome.meta.qprio)
-            env.expected.setdefault(key, deque()).append(record.outcome)
-    for frame in collected:
-        env._host_packet(frame)
-    for key, queue in env.expected.items():
-        if queue:
-            env.error(f"{case}: {len(queue)} packets of queue {key} not delivered")
-            queue.clear()
-    env.credit_hold = False
-    while env.credit_queue:
-        await ClockCycles(dut.clk, 16)
-    await ClockCycles(dut.clk, 64)
+    await drain_step(env, model, script, outcomes, collected, case)
     return boundary, bvalid, [record.start_cycle for record in train]
 
 
