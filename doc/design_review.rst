@@ -885,3 +885,115 @@ grows to 125 bits and stays within its four 39-bit tiles, a carve miss is
 counted only while ``CARVE`` is not zero, only RC READ responses are carved,
 storm drop mode is an exception to the carve's promise, and the interface
 tells a requester how duplicate responses to a retried READ take carve space.
+
+Carving RTL and the write bank choice
+=====================================
+
+After READ response carving was built, its RTL was read again against the
+specification, and the paths that set the verdict of ``make synth`` were
+taken apart. Each row gives what was found, the change and the test or run
+that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The write bank choice started from each bank's sleep register and the
+       free lists' head counts, through the choice to the room flag of a free
+       list. Synthesis of KP1 measured that endpoint between -161 ps and
+       350 ps with fan-out wires as unrelated RTL changed, and -7 ps on the
+       carving RTL.
+     - medium
+     - The choice reads the next cycle's awake flags, registered from the
+       next sleep state and the sleep history that spans the wake time, and
+       free-list flags registered from each list's next state. A bank that
+       is asleep or waking is never a candidate, because its awake register
+       is low in every such cycle.
+     - ``make synth-kp1`` and ``make synth-kp4``; top-level tests
+       ``top_bank_sleep`` and ``top_kp4_bank_sleep`` (the burst into seven
+       sleeping banks), with their telemetry and carve variants; unit tests
+       ``buf_kp1``, ``buf_kp4``, ``link_kp1``, ``link_kp4``; checker
+       assertions ``a_write_awake_view``, ``a_avail_next`` and
+       ``a_free_flag`` beside the assertion that every write goes to an
+       awake bank.
+   * - R2
+     - With R1 in place, synthesis of KP1 measured the carve hit 46 ps short
+       with fan-out wires: the cell count added to the port's carve count,
+       compared with ``CARVE``, and the hit led into the select of the
+       shared total.
+     - medium
+     - The room left in the carve is registered in stage 1 for both
+       candidates of the port's count, so stage 2 only compares the cell
+       count with it.
+     - ``make synth-kp1`` and ``make synth-kp4``; unit tests ``admit_kp1``
+       and ``admit_kp4`` (the carve cases) with the checker assertion
+       ``a_carve_fits``; planted faults m55 to m57.
+   * - R3
+     - Each admission queue kept a carve count that only the checker read.
+     - low
+     - The register is gone. The checker takes a queue's carve count as its
+       whole occupancy less its pool occupancy and holds it against a shadow
+       of carve charges less carved releases (``a_carve_shadow``).
+     - Unit tests ``admit_kp1`` and ``admit_kp4``, ``qpctx_kp1`` and
+       ``ecn_kp1`` (the admission bench reads the carve count the same way).
+   * - R4
+     - The carve register width was declared in the register block alone,
+       and the descriptor RAM's default word width was a literal.
+     - low
+     - ``KP_CARVE_W`` sits with the other widths in ``kp_params.vh``, and the
+       default word width is the cell index width plus the descriptor width.
+     - ``make lint``, unit tests ``csr_pm_kp1`` and ``link_kp1``.
+   * - R5
+     - The formatter's three hold-stage flags and the queue, count and carved
+       bit of the link's counted release were clocked on the free clock,
+       against the rule of T7.
+     - low
+     - The hold flags sit behind a gate that opens on a load or a flush, and
+       the release fields behind a gate that opens on a new release. The
+       clock-gate tables were written again.
+     - The power and bank sleep tests; unit tests ``sched_kp1``, ``sched_kp4``,
+       ``link_kp1`` (checker assertion ``a_release_follows_add`` now also
+       holds the queue and carved bit); planted fault m61.
+   * - R6
+     - The random carving test sent a READ response only where the carve
+       check could have one outcome and saw no pool or cap drop, so a
+       response beside a full shared pool, a carve overrun into the QP limit
+       and pool check, and the cap were never met at random.
+     - medium
+     - Phases with the host stopped behind a filler: a port's SENDs and
+       WRITEs exhaust a shared pool lowered by COMMIT while READ responses
+       fit their carve, READ responses overrun the carve, and every port
+       fills the buffer to the cap. Outcomes that the ports cannot fix are
+       taken from the host and the drop counters and checked against the
+       model's bounds.
+     - ``top_carve_random`` and ``top_kp4_carve_random``, run once against
+       a planted fault in a copy (the carve compare made strict), where KP1
+       failed with 109 check failures, the first at cycle 24,741, before any
+       failure of the copy without the fault, which D-23 still held then.
+       The new phases found D-23.
+   * - R7
+     - No test placed a COMMIT that changes ``CARVE`` in the cycle a carved
+       decision is in the admission pipeline.
+     - low
+     - None needed in the RTL. A case sweeps the COMMIT over a train of
+       one-cell READ responses that raises, lowers and clears ``CARVE`` with
+       ``SHARED_POOL`` changed in the same commit, so a decision under a
+       mixed set shows.
+     - ``top_commit_meet`` and ``top_kp4_commit_meet``
+       (``commit_moves_carve_among_read_responses``).
+   * - R8
+     - The partner environment's staged lossless model released cells by
+       count, so carved packets were kept out of its bounds by a subclass in
+       the environment.
+     - low
+     - The staged model keeps a carved and an ordinary track per queue and
+       releases a carved packet from the carve by its bit, never from the
+       pools or the XOFF state.
+     - pytest cases in ``dv/model/tests/test_lossless.py``;
+       ``top_pfc_partner_carve`` and ``top_pfc_partner_kp4_carve``.

@@ -75,39 +75,37 @@ the asynchronous resets, whose tree is built in layout.
 Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                         (ps)      (ps)       WNS (ps)  TNS (ps)
 =====  =======  =========  ===========  ========  =========  ========  ========
-KP1    197,193  62,217     612,174      170       849        -7        -7
-KP4    316,343  96,171     649,634      61        780        173       0
+KP1    197,216  62,289     612,226      320       815        206       0
+KP4    317,208  96,243     649,667      145       842        240       0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
-Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL with
-READ response carving (commit 22cc689), the RTL that the layouts, the
-equivalence checks and the clock-gate tables were taken from. Each build has
-168 ``fakeram7_2048x39`` macros, as before carving, because the carved bit
-fits the descriptor's fourth tile, and 66 (KP1) or 140 (KP4)
-``fakeregfile_64x64`` macros, and these take most of the area. The admission
-pipeline built alone (``make synth-admission_kp1`` and ``make
-synth-admission_kp4``) meets the clock with 246 ps and 270 ps by the estimate.
-KP4 meets the clock by both figures. KP1 meets it by the estimate, which is
-what synthesis builds to, and misses it by 7 ps on one endpoint by the
-fan-out figure, so ``make synth`` reports KP1 as not met (Units). Only the
-routed layout (Layout, Results) decides sign-off timing.
+Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL of
+commit 4efac49, the RTL that the layouts, the equivalence checks and the
+clock-gate tables were taken from. Each build has 168 ``fakeram7_2048x39``
+macros and 66 (KP1) or 140 (KP4) ``fakeregfile_64x64`` macros, and these take
+most of the area. The admission pipeline built alone (``make
+synth-admission_kp1`` and ``make synth-admission_kp4``) meets the clock with
+431 ps and 246 ps by the estimate. Both builds meet the clock by every
+figure, so ``make synth`` passes. Only the routed layout (Layout, Results)
+decides sign-off timing.
 
 =====  ==========  =======  ===========================================
 Build  Figure      Slack    Worst path
                    (ps)
 =====  ==========  =======  ===========================================
-KP1    Estimate    170      the charge of the header in stage 2,
-                            ``u_admission.u_qpctx.qc_he_s2[71]``, to the
-                            shared total,
-                            ``u_admission.u_admit.u_decide.ad_shared_total[14]``
-KP1    Fan-out     -7       ``u_buf.u_sleep.bf_sleep_q[0]`` to a free
-                            list's room flag,
-                            ``u_link.g_bank[7].u_free.room_q``
-KP4    Estimate    61       ``u_buf.u_sleep.bf_sleep_q[2]`` to a link
+KP1    Estimate    320      the read request register,
+                            ``u_buf.u_rd.bf_rq_cell_q[12]``, to a link
                             memory's write buffer,
-                            ``u_link.g_bank[0].u_lram.buf_row_q[2][4]``
-KP4    Fan-out     173      ``u_admission.u_marks.rd_ptr_q[2]`` to the
-                            held count, ``u_link.held_q[14]``
+                            ``u_link.g_bank[5].u_lram.buf_data_q[0][12]``
+KP1    Fan-out     206      the ECN queue minimum,
+                            ``u_admission.u_ecn.ec_q_min_s2[1]``, to
+                            ``u_admission.u_ecn.ec_q_base_s3[30]``
+KP4    Estimate    145      the scheduler's last-valid flag,
+                            ``u_sched.u_arb.sc_last_valid_q``, to a
+                            descriptor bank's forward register,
+                            ``u_link.u_queue.g_bank[5].u_dram.fwd_kept_q``
+KP4    Fan-out     240      ``u_admission.u_ecn.ec_q_min_s2[1]`` to
+                            ``u_admission.u_ecn.ec_q_base_s3[30]``
 =====  ==========  =======  ===========================================
 
 By the fan-out figure the worst slack of each unit is as follows
@@ -117,27 +115,29 @@ telemetry is ``u_sched.u_depth`` and counts under ``u_sched``.
 ==============  ==========  ==========
 Unit            KP1 (ps)    KP4 (ps)
 ==============  ==========  ==========
-u_link          -7          173
-u_admission     239         236
-u_csr_pm        799         309
-u_pfc           963         434
-u_icrc          948         596
-u_ingress       795         617
-u_sched         865         841
-u_parser        982         972
-u_buf           840         1,185
-u_pfc_rx        1,520       1,517
-ports           1,966       1,909
+u_admission     206         240
+u_link          342         421
+u_csr_pm        788         363
+u_icrc          745         590
+u_pfc           1,107       603
+u_ingress       837         656
+u_sched         810         800
+u_parser        1,078       967
+u_buf           1,256       1,290
+u_pfc_rx        1,528       1,553
+ports           1,986       1,899
 ==============  ==========  ==========
 
-The sleep state of a bank reaches the free lists through the RAM wrapper's
-awake flag, one gate after the register, and the KP4 fan-out path is the held
-count's late strobes (Timing structure). Paths within about 200 ps of the clock moved
-by up to that much between runs on nearly the same RTL. The held-cell count of
-``u_link`` in KP4 gave 205 ps, 0 ps and 18 ps by the fan-out figure in three
-runs of nearly the same RTL, and the worst ``kp_link`` path of KP1 was between
--161 ps and 350 ps over six runs while the free lists were changed. A figure
-near zero can therefore change sign on an unrelated edit.
+The room flag of bank 7's free list, which set the verdict of ``make synth``
+before the write bank choice was registered, has 665 ps (KP1) and 765 ps (KP4)
+by the fan-out figure. On the RTL with the registered choice, the carve check
+then set it: the carve hit measured 46 ps short in KP1 until the carve room was
+registered (Timing structure, Carve check). Paths within about 200 ps of the
+clock moved by up to that much between runs on nearly the same RTL. The
+held-cell count of ``u_link`` in KP4 gave 205 ps, 0 ps and 18 ps by the fan-out
+figure in three runs of nearly the same RTL, and the worst ``kp_link`` path of
+KP1 was between -161 ps and 350 ps over six runs while the free lists were
+changed. A figure near zero can therefore change sign on an unrelated edit.
 
 Units
 =====
@@ -150,25 +150,21 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_link         1 of 18,594      -7        0 of 36,273      173
-u_admission    0 of 9,281       239       0 of 14,368      236
-u_pfc          0 of 461         963       0 of 1,834       434
-u_icrc         0 of 2,714       948       0 of 3,933       596
-u_ingress      0 of 3,970       795       0 of 11,259      617
-u_csr_pm       0 of 13,001      799       0 of 34,678      309
-u_parser       0 of 1,263       982       0 of 2,028       972
-u_sched        0 of 12,522      865       0 of 12,598      841
-u_buf          0 of 22,440      840       0 of 22,486      1,185
-u_pfc_rx       0 of 648         1,520     0 of 2,592       1,517
-Output ports   0 of 939         1,966     0 of 1,319       1,909
+u_admission    0 of 9,313       206       0 of 14,400      240
+u_link         0 of 18,611      342       0 of 36,290      421
+u_pfc          0 of 461         1,107     0 of 1,834       603
+u_icrc         0 of 2,714       745       0 of 3,933       590
+u_ingress      0 of 3,970       837       0 of 11,259      656
+u_csr_pm       0 of 13,001      788       0 of 34,678      363
+u_parser       0 of 1,263       1,078     0 of 2,028       967
+u_sched        0 of 12,523      810       0 of 12,599      800
+u_buf          0 of 22,504      1,256     0 of 22,550      1,290
+u_pfc_rx       0 of 648         1,528     0 of 2,592       1,553
+Output ports   0 of 939         1,986     0 of 1,319       1,899
 =============  ===============  ========  ===============  ========
 
-One KP1 endpoint fails by this figure, the room flag of bank 7's free list,
-reached from a bank's sleep register through the RAM wrapper's awake flag. The
-path and its RTL did not change with carving, and the same path measured
-between -161 ps and 350 ps over earlier runs (Results). It is listed as a
-known issue, and the layout decides it. The ten worst paths of each unit, with
-every cell, are in ``build/synth/<run>/units/``.
+No endpoint fails by this figure in either build. The ten worst paths of each
+unit, with every cell, are in ``build/synth/<run>/units/``.
 
 Timing structure
 ================
@@ -230,6 +226,15 @@ Shared key             Each queue forms hu + su - k beside its two release flags
 Admission totals       The shared total and the port headroom bypass pick between sums
 (``kp_admit_decide``,  that are each formed whole, by an AND-OR, so that the decision
 ``kp_admit``)          and the releases meet only at the end.
+Carve check            The room left in the port's carve is formed in stage 1, CARVE less
+(``kp_admit``,         the port's carve count, both for the count after this cycle's
+``kp_admit_decide``)   releases and for the count with a carved charge of the same port
+                       one stage ahead, and each is registered with its sign. Stage 2
+                       compares the cell count with the selected room, so the carve hit
+                       takes one carry chain, not an add and a compare, on its way to
+                       the select of the shared total. The outcome is the same for every
+                       count, because the sum of the count and the cells stays within
+                       CARVE exactly when the room is not negative and holds the cells.
 Free lists             The allocated count and the stack count are formed for every
 (``kp_link_free``)     pop, push and RAM access the cycle can bring, from the registers
                        alone, and the late strobes only pick one. The parity of both
@@ -265,9 +270,9 @@ Write bank choice      The choice takes its candidates from two registers formed
                        cycle before, so at a wake or a sleep the steering can act a
                        cycle late or hold a cell in the write stage for a cycle. By the
                        fan-out figure the room flag of bank 7's free list went from
-                       -7 ps to 867 ps in KP1 and has 691 ps in KP4, and the paths
+                       -7 ps to 665 ps in KP1 and has 765 ps in KP4, and the paths
                        through the choice now start at the read request register, with
-                       549 ps (KP1) and 257 ps (KP4) at the link write buffers (``make
+                       342 ps (KP1) and 476 ps (KP4) at the link write buffers (``make
                        synth-kp1``, ``make synth-kp4``).
 Read check             The SECDED syndrome of each lane is formed from the selected
 (``kp_buf_out``)       bank word and registered in stage 2 with the data bits, so
@@ -395,8 +400,10 @@ floor, shared and headroom cells that PFC reads, and ``ad_pp_occ_all``, which
 also counts the carve and which ECN, the enqueue depth and the dequeue depth
 read (Design review, C6). Releases carry the carved bit of their packet
 (``lk_rel0_carve``, ``lk_rel1_carve``). A carved release takes its cells from
-``carve_used`` and the whole occupancy only, and a release without it is split
-headroom, shared, floor as before. A carved decision clears the QP charge bit
+the whole occupancy and the port's carve count only, and a release without it
+is split headroom, shared, floor as before. A queue keeps no carve count of its
+own: its ``carve_used`` is ``ad_pp_occ_all`` less ``ad_pp_occ``, which the
+admission checker forms and holds against a shadow of its own. A carved decision clears the QP charge bit
 of the decision record, so the QP context is not charged and a failed carved
 frame sends no uncharge.
 
@@ -539,13 +546,13 @@ the clock-enable monitor of the testbench reads, one file a build
 =====  =====  ===========  ===================  ==========
 Build  Gates  Gated bits   Free-running bits    Free share
 =====  =====  ===========  ===================  ==========
-KP1    432    56,251       5,966                9.6%
-KP4    1,059  91,227       4,944                5.1%
+KP1    434    56,298       5,991                9.6%
+KP4    1,061  91,276       4,967                5.2%
 =====  =====  ===========  ===================  ==========
 
 The figures were read by ``dv/checkers/cg_table.py``, the script of ``make
 cg-tables``, from the netlists of ``make synth-kp1`` and ``make synth-kp4`` on
-the RTL with READ response carving (commit 22cc689). The control frame decoder holds the class-enable
+the RTL of commit 4efac49. The control frame decoder holds the class-enable
 byte and the eight pause times of each port behind gates that open only on
 the beat that carries them, the pause timers and the stuck watch of each port
 sit behind two gates that open while a timer runs, a frame arrives or a watch
@@ -553,8 +560,11 @@ runs, and the stuck status of each port behind a gate of its own. The holding re
 cycle after a read. The FIFOs (``kp_fifo`` and the elastic write FIFO
 ``kp_buf_fifo``) keep their entries in ``kp_entry_store``, which clocks each
 entry only in the cycle it is written, and ``kp_fifo`` clocks its pointers,
-count and flags through a gate that opens on a push or a pop. Most of the
-remaining free-running bits are pointers, counters and valid flags of other
+count and flags through a gate that opens on a push or a pop. The
+formatter's three hold-stage flags sit behind a gate that opens on a load or a
+flush, and the queue, cell count and carved bit of the link's counted release
+behind a gate that opens on a new release. Most of the remaining free-running
+bits are pointers, counters and valid flags of other
 units.
 
 The test enable of every gate is the top input ``scan_en``, which every unit
@@ -631,17 +641,19 @@ build is taken whole in one run.
 ==========  ==========  =========  ==============================
 Netlist     Result      Wall time  Target
 ==========  ==========  =========  ==============================
-KP1         equivalent  418 s      ``make equiv-kp1``
-KP4         equivalent  223 s      ``make equiv-kp4``
-KP1 routed  equivalent  121 s      ``make equiv-routed-kp1``
-KP4 routed  equivalent  211 s      ``make equiv-routed-kp4``
+KP1         equivalent  469 s      ``make equiv-kp1``
+KP4         equivalent  754 s      ``make equiv-kp4``
+KP1 routed  equivalent  583 s      ``make equiv-routed-kp1``
+KP4 routed  not run     \-          ``make equiv-routed-kp4``
 ==========  ==========  =========  ==============================
 
-Every run ended with exit 0. The routed rows take the final netlist of the
+Every run that was made ended with exit 0. The KP4 layout of this RTL ended
+too late for its routed netlist to be checked before the work stopped, so the
+KP4 routed row was not run on it (the carving RTL's routed KP4 netlist was
+equivalent). The routed rows take the final netlist of the
 layout (``6_final.v``), with its clock tree, hold buffers and resized cells,
 against the same reference and stages, and the layout started from the very
-netlist of the row above it. Every row took the RTL with the bank access
-stage and queue-depth telemetry (commit f630e8a). The macros compared at their
+netlist of the row above it. Every row took the RTL of commit 4efac49. The macros compared at their
 pins number 234 in KP1 and 308 in KP4. The wall times were measured on
 an 8-core machine that the layouts, the tests and the gate-level runs kept
 loaded. With the control rule on, three KP1 runs of an
@@ -673,21 +685,24 @@ frame on every port, after which the host drains every queue.
 =====  ==========================================  ==========  ==================
 Build  Result                                      Wall time   Target
 =====  ==========================================  ==========  ==================
-KP1    passed: 15 packets as the model, the ICRC   180 s       ``make gls-kp1``
+KP1    passed: 19 packets as the model, the ICRC   656 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
-       and one XON frame, 15 packets stamped
-KP4    passed: 57 packets as the model, the ICRC   382 s       ``make gls-kp4``
+       and one XON frame, 19 packets stamped,
+       CARVE_ADMIT 3 and CARVE_MISS 1
+KP4    passed: 73 packets as the model, the ICRC   1,332 s     ``make gls-kp4``
        drop of each port, 13 marks and 4 CNP
        requests, one XOFF and one XON frame on
-       each port, 15 and 14 packets stamped on
-       ports 0 and 2
+       each port, 19 and 18 packets stamped on
+       ports 0 and 2, CARVE_ADMIT 3 and 2 and
+       CARVE_MISS 1 and 2 on ports 1 and 3
 =====  ==========================================  ==========  ==================
 
-Both netlists were synthesized from the RTL with the bank access stage and
-queue-depth telemetry, and the wall times are those of an 8-core machine that
-a CI run kept loaded. The test turns the telemetry trailer on for the even
-ports and checks that exactly their packets are stamped, and it sends eight
-control frames a port among the data frames (pause reception). The same
+Both netlists were synthesized from the RTL of commit 4efac49, and the wall
+times are those of an 8-core machine that a CI run and both layouts kept
+loaded. The test turns the telemetry trailer on for the even ports and checks
+that exactly their packets are stamped, carves READ responses on port 0 of
+KP1 and ports 1 and 3 of KP4, and sends eight control frames a port among the
+data frames (pause reception). The same
 test also runs on the RTL started from X, with the bound checkers and without
 the two-state option (``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``), and
 on the routed netlists (``make gls-routed-kp1`` and ``make gls-routed-kp4``,
@@ -696,13 +711,11 @@ below).
 =====  ==========================================  ==========  =========================
 Build  Result on the routed netlist                Wall time   Target
 =====  ==========================================  ==========  =========================
-KP1    passed: 15 packets as the model, the ICRC   326 s       ``make gls-routed-kp1``
+KP1    passed: 19 packets as the model, the ICRC   907 s       ``make gls-routed-kp1``
        drop, 4 marks, one XOFF and one XON frame,
-       15 packets stamped
-KP4    passed: 57 packets as the model, the ICRC   518 s       ``make gls-routed-kp4``
-       drop of each port, 13 marks, one XOFF and
-       one XON frame on each port, 15 and 14
-       packets stamped on ports 0 and 2
+       19 packets stamped, the carve counts as
+       above
+KP4    not run on the RTL of commit 4efac49        \-          ``make gls-routed-kp4``
 =====  ==========================================  ==========  =========================
 
 The routed netlists hold the clock tree, the hold buffers of the three
@@ -987,48 +1000,57 @@ Results
 -------
 
 Both builds were laid out whole with ``make pnr-kp1`` and ``make pnr-kp4``
-from the netlists of the synthesis table above (the RTL with READ response
-carving, commit 22cc689), with ``NUM_CORES`` at 3, both at once on an 8-core
-machine that tests also used. The figures come from ``syn/pnr_check.py`` over
+from the netlists of the synthesis table above (commit 4efac49), with
+``NUM_CORES`` at 3, both at once on an 8-core machine that a CI run and the
+equivalence checks also used. The figures come from ``syn/pnr_check.py`` over
 the flow's final reports, with propagated clocks and extracted parasitics.
 
 ==========================  ====================  ====================
 Figure                      KP1                   KP4
 ==========================  ====================  ====================
-Standard cells, macros      302,346, 234          426,259, 308
+Standard cells, macros      284,132, 234          486,622, 308
 Die (um)                    1,115.8 square        1,149.3 square
-Signal nets left unrouted   0 of 323,826          0 of 463,520
+Signal nets left unrouted   0 of 305,581          0 of 524,030
 Router DRC violations       0                     0
-Setup WNS, slow corner      396.39 ps             475.76 ps
-Hold WNS, slow corner       48.02 ps              50.31 ps
-Setup WNS, fast corner      1,143.37 ps           1,682.67 ps
-Hold WNS, fast corner       23.19 ps              18.85 ps
-Worst setup path, slow      a descriptor          a descriptor
-corner                      memory's write        memory's write
-                            buffer count to its   buffer count to its
-                            macro, in             macro, in
-                            ``u_link``            ``u_link``
-Worst hold path, fast       the dequeue depth     a cell of a port's
-corner                      stage's enable, in    accumulator to its
-                            ``u_sched.u_depth``   cell queue macro, in
-                                                  ``u_ingress``
+Setup WNS, slow corner      446.49 ps             411.96 ps
+Hold WNS, slow corner       45.50 ps              31.85 ps
+Setup WNS, fast corner      1,556.72 ps           1,407.66 ps
+Hold WNS, fast corner       25.45 ps              25.82 ps
+Worst setup path, slow      the reset             a data bank macro's
+corner                      synchronizer's last   read to the read
+                            stage to a            check's syndrome
+                            descriptor bank's     register, in
+                            forward register in   ``u_buf.u_out``
+                            ``u_link``
+                            (recovery)
+Worst hold path, fast       a QP pipeline stage   a cell of a port's
+corner                      register to the       accumulator to its
+                            next, in the QP       cell queue macro, in
+                            context of            ``u_ingress``
+                            ``u_admission``
 Ports without a delay       none but ``clk``      none but ``clk``
 Unconstrained endpoints     none but the first    none but the first
                             register of the       register of the
                             ``qreqn``             ``qreqn``
                             synchronizer          synchronizer
-Wall time of the flow       25 min                23 min
+Wall time of the flow       41 min                76 min
 Verdict                     passes                passes
 ==========================  ====================  ====================
 
 Both layouts pass at their first attempt: every net routed, no router DRC
 violation, and no negative setup or hold slack at either corner, with
-recovery and removal timed. The KP1 endpoint that the fan-out figure of
-synthesis left 7 ps short (Results, Units) is not among the worst paths of
-the layout, and neither is the carve check in the decision stage. The worst
-path of each unit is given for synthesis only (Units); the layouts report the
-worst path of the whole design at each corner. Each build holds 234 (KP1) or
-308 (KP4) macros, as in release 1.2.
+recovery and removal timed. The write bank choice and the carve check are not among the worst
+paths of either layout. The worst path of each unit is given for synthesis
+only (Units); the layouts report the worst path of the whole design at each
+corner. Each build holds 234 (KP1) or 308 (KP4) macros, as in release 1.2.
+
+Carving layouts
+^^^^^^^^^^^^^^^
+
+The layouts of the RTL with READ response carving (commit 22cc689) passed at
+their first attempt with KP1 setup 396.39 ps and hold 48.02 ps at the slow
+corner (1,143.37 ps and 23.19 ps fast), and KP4 setup 475.76 ps and hold
+50.31 ps (1,682.67 ps and 18.85 ps fast), in 25 and 23 minutes.
 
 Release 1.2 layouts
 ^^^^^^^^^^^^^^^^^^^
