@@ -644,13 +644,10 @@ Netlist     Result      Wall time  Target
 KP1         equivalent  469 s      ``make equiv-kp1``
 KP4         equivalent  754 s      ``make equiv-kp4``
 KP1 routed  equivalent  583 s      ``make equiv-routed-kp1``
-KP4 routed  not run     \-          ``make equiv-routed-kp4``
+KP4 routed  equivalent  341 s      ``make equiv-routed-kp4``
 ==========  ==========  =========  ==============================
 
-Every run that was made ended with exit 0. The KP4 layout of this RTL ended
-too late for its routed netlist to be checked before the work stopped, so the
-KP4 routed row was not run on it (the carving RTL's routed KP4 netlist was
-equivalent). The routed rows take the final netlist of the
+Every run ended with exit 0. The routed rows take the final netlist of the
 layout (``6_final.v``), with its clock tree, hold buffers and resized cells,
 against the same reference and stages, and the layout started from the very
 netlist of the row above it. Every row took the RTL of commit 4efac49. The macros compared at their
@@ -715,7 +712,11 @@ KP1    passed: 19 packets as the model, the ICRC   907 s       ``make gls-routed
        drop, 4 marks, one XOFF and one XON frame,
        19 packets stamped, the carve counts as
        above
-KP4    not run on the RTL of commit 4efac49        \-          ``make gls-routed-kp4``
+KP4    passed: 73 packets as the model, the ICRC   704 s       ``make gls-routed-kp4``
+       drop of each port, 13 marks, one XOFF and
+       one XON frame on each port, 19 and 18
+       packets stamped on ports 0 and 2, the
+       carve counts as above
 =====  ==========================================  ==========  =========================
 
 The routed netlists hold the clock tree, the hold buffers of the three
