@@ -691,7 +691,13 @@ A rollback whose generation or tag no longer matches is ignored and counted in
 without a counter.
 
 The QP pipeline takes one operation a cycle. Header events go first, except in
-reserved cycles. One cycle in every 16 can be reserved, and these cycles belong
+reserved cycles and while a rollback waits. While a rollback waits, rollbacks
+and header events take turns in the cycles that are not reserved: a rollback
+goes ahead of a waiting header event when the last of the two kinds to enter
+the pipeline was a header event, and after a rollback the next such cycle goes
+to a waiting header event. Rollbacks therefore leave at least as fast as the
+admissions that cause them, and a frame that fails its checks never holds up
+the frames that complete after it. One cycle in every 16 can be reserved, and these cycles belong
 in turn to rollbacks, credit returns, register commands and the ageing sweep. A
 reserved cycle serves its owner when the owner waits, and otherwise a waiting
 rollback, credit return or register command, in that order. When none of them
@@ -703,8 +709,8 @@ in every 64 cycles (outside reset, the QP memory clear and a Q-Channel stop).
 In a cycle that is not reserved and has no header event, a waiting rollback
 goes first, then a credit return, then a register command.
 
-A header event that arrives in a reserved cycle, or behind one, waits in a
-four-entry queue in front of the pipeline. At line rate the queue never fills.
+A header event that arrives in a reserved cycle or a rollback's turn, or
+behind one, waits in a four-entry queue in front of the pipeline. At line rate the queue never fills.
 A header event that arrives while four events wait and none of them enters the
 pipeline is dropped before its QP lookup and counted, in the same cycle, in
 ``DROP_OVERRUN`` of its port and in the global ``DROP_OVERRUN``. Its frame is
@@ -714,8 +720,8 @@ or in a drop counter of a queue.
 
 Operations on the QP entries take effect in the order in which they enter the
 pipeline. When they arrive in the same cycle that order is header events,
-rollbacks, credit returns, register commands, except in a reserved cycle, when
-the served operation goes before the header event. Every operation sees the
+rollbacks, credit returns, register commands, except in a reserved cycle or a
+rollback's turn, when the served operation goes before the header event. Every operation sees the
 complete effect of every operation ordered before it, including those still in
 the pipeline.
 

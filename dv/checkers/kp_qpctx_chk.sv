@@ -118,10 +118,23 @@ module kp_qpctx_chk #(
       {qc_grant_hdr, qc_grant_unch, qc_grant_cr, qc_grant_reg, qc_grant_sweep}
   ));
 
-  // a waiting header event takes every slot that is not reserved
+  // a waiting header event takes every slot that is not reserved, but for
+  // one in two while rollbacks wait
   a_header_taken :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
-      qc_init_done && qc_hdr_wait && !qc_reserved |-> qc_grant_hdr);
+      qc_init_done && qc_hdr_wait && !qc_reserved && !lk_unch_valid |-> qc_grant_hdr);
+
+  a_header_or_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      qc_init_done && qc_hdr_wait && !qc_reserved |-> qc_grant_hdr || qc_grant_unch);
+
+  a_rollback_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      qc_grant_hdr && lk_unch_valid |=> !qc_grant_hdr);
+
+  a_header_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      qc_grant_unch && !qc_reserved && qc_hdr_wait |=> qc_reserved || qc_grant_hdr || !qc_hdr_wait);
 
   a_reserved_served :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)

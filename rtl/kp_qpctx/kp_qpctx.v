@@ -168,8 +168,13 @@ module kp_qpctx (
   wire [KP_HE_W-1:0] qc_hdr_data;
 
   // input arbiter
-  wire qc_grant_hdr = qc_open && !qc_reserved && qc_hdr_wait;
-  wire qc_side_open = qc_open && (qc_reserved || !qc_hdr_wait);
+  // A waiting rollback takes turns with header events, so that rollbacks
+  // leave at least as fast as the admissions that cause them and the link
+  // never waits for room to queue one.
+  reg qc_unch_turn_q;
+  wire qc_unch_turn = qc_unch_turn_q && lk_unch_valid;
+  wire qc_grant_hdr = qc_open && !qc_reserved && qc_hdr_wait && !qc_unch_turn;
+  wire qc_side_open = qc_open && (qc_reserved || !qc_hdr_wait || qc_unch_turn);
   wire qc_pick_owner = qc_reserved && qc_owner_wait;
   wire qc_grant_sweep = qc_pick_owner && (qc_owner == KIND_SWEEP);
   wire qc_side_any = qc_side_open && !qc_pick_owner;
@@ -178,6 +183,14 @@ module kp_qpctx (
       (qc_pick_owner && (qc_owner == KIND_CREDIT));
   wire qc_grant_reg = (qc_side_any && !lk_unch_valid && !sc_cr_valid && cs_qp_req_valid) ||
       (qc_pick_owner && (qc_owner == KIND_REG));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qc_unch_turn_q <= 1'b0;
+    end else if (qc_grant_hdr || qc_grant_unch) begin
+      qc_unch_turn_q <= qc_grant_hdr;
+    end
+  end
 
   assign qc_unch_ready = qc_grant_unch;
   assign qc_cr_ready   = qc_grant_cr;

@@ -55,6 +55,7 @@ class AdmissionBench:
         self.side_wait = dict(unch=0, credit=0, reg=0)
         self.last_sweep = None
         self.last_reserved = None
+        self.unch_turn = False
         self.overrun_prev = 0
         self.sweeps = []
         self.unch_queue = deque()
@@ -81,7 +82,7 @@ class AdmissionBench:
         self.check_internal = False
         self.stats = dict(hdr=0, admit=0, mark=0, cnp=0, cnp_drop=0, underflow=0, unknown=0,
                           gen_mismatch=0, unch_mismatch=0, hdrm=0, drops=[0, 0, 0, 0], reads=0,
-                          overrun=0, reserved=0, overrun_port=[0] * self.ports, carve=0, carve_miss=0)
+                          overrun=0, reserved=0, rollback_turns=0, overrun_port=[0] * self.ports, carve=0, carve_miss=0)
 
     # setup
     async def start(self, clock=True):
@@ -364,7 +365,13 @@ class AdmissionBench:
         reg_go = int(dut.cs_qp_req_valid.value) and int(dut.qc_reg_ready.value)
         if hdr_go + unch_go + cr_go + reg_go + sweep_go > 1:
             self.error('more than one operation enters the pipeline')
-        if self.he_waiting and not hdr_go:
+        turn = self.unch_turn and int(dut.lk_unch_valid.value)
+        if hdr_go or unch_go:
+            self.unch_turn = bool(hdr_go)
+        if self.he_waiting and not hdr_go and unch_go and turn and not int(qpctx.qc_reserved.value):
+            # a waiting rollback takes its turn after a header event
+            self.stats['rollback_turns'] += 1
+        elif self.he_waiting and not hdr_go:
             # a waiting header event loses only a reserved slot
             if not (unch_go or cr_go or reg_go or sweep_go):
                 self.error('a header event waits while the pipeline is idle')

@@ -280,18 +280,26 @@ async def release_rollback_and_charge_meet(dut):
 
 
 class Flood:
-    """A header event every cycle, with rollbacks, credits and register commands always waiting."""
+    """A header event every cycle, with rollbacks, credits and register commands always waiting.
 
-    def __init__(self, bench, qpn, period=1):
+    With a rate of (n, d), n header events are sent in every d cycles. With rollback_per_event, a rollback is queued
+    with every header event instead of one always waiting, as when every frame fails its checks.
+    """
+
+    def __init__(self, bench, qpn, period=1, rate=None, rollback_per_event=False):
         self.qpn = qpn
-        self.period = period
+        self.rate = rate or (1, period)
+        self.rollback_per_event = rollback_per_event
 
     def __call__(self, bench):
         rng = bench.rng
-        if bench.cycle % self.period == 0:
+        count, cycles = self.rate
+        if (bench.cycle + 1) * count // cycles != bench.cycle * count // cycles:
             bench.send_header(bench.header(port=rng.randrange(bench.ports), prio=rng.randrange(8),
                                            roce=1, qpn=self.qpn, cells=1))
-        if not bench.unch_queue:
+            if self.rollback_per_event:
+                bench.unch_queue.append(dict(qpn=self.qpn, gen=1, cells=1))
+        if not bench.unch_queue and not self.rollback_per_event:
             bench.unch_queue.append(dict(qpn=self.qpn, gen=1, cells=1))
         if not bench.cr_queue:
             bench.cr_queue.append(dict(qpn=self.qpn, gen=1, cells=1, junk=0))
@@ -315,9 +323,12 @@ async def header_every_cycle(dut):
     drops = [d for d in bench.dut_decisions if d['admit'] == 0]
     if s['overrun'] == 0 or len(drops) != s['overrun']:
         raise CheckError(f'{s["overrun"]} overrun drops, {len(drops)} drop decisions')
-    # with one header event a cycle, one slot in 16 is lost to the side kinds
-    if not 6000 // 16 - 8 <= s['overrun'] <= 6000 // 16 + 8:
+    # with one header event a cycle, one slot in 16 is reserved for the side kinds, and a rollback always
+    # waits, so header events take every second of the other 15
+    if not 6000 * 8 // 16 - 8 <= s['overrun'] <= 6000 * 9 // 16 + 8:
         raise CheckError(f'{s["overrun"]} overrun drops in 6000 cycles')
+    if s['rollback_turns'] == 0:
+        raise CheckError('no rollback took its turn ahead of a waiting header event')
     if s['hdr'] + s['overrun'] != 6000:
         raise CheckError(f'header events lost: {s}')
 
@@ -357,16 +368,18 @@ async def overrun_counted_by_port(dut):
 
 @cocotb.test()
 async def line_rate_never_overruns(dut):
-    """A header event every second cycle never fills the queue, whatever waits."""
+    """Header events a little above the KP1 rate of 64-byte frames at 100 Gb/s (9 in 20 cycles), every one
+    followed by a rollback as if every frame failed, with credits and register commands always waiting, never fill
+    the queue."""
     ports = ports_of(dut)
     bench = AdmissionBench(dut, Config(ports=ports, shared_pool=20000), SEED + 6, max_cycles=20000)
     await bench.start()
     qpn = (2 << 12) | 12
     await install(bench, 12, 2)
-    await bench.run(4000, driver=Flood(bench, qpn, period=2))
+    await bench.run(4000, driver=Flood(bench, qpn, rate=(9, 20), rollback_per_event=True))
     await bench.drain()
     if bench.stats['overrun'] != 0:
-        raise CheckError(f'{bench.stats["overrun"]} overrun drops at one event in two cycles')
+        raise CheckError(f'{bench.stats["overrun"]} overrun drops at 9 events in 20 cycles')
 
 
 @cocotb.test()
