@@ -50,10 +50,11 @@ module kp_admission_chk #(
     end
   end
 
-  // four queued events, five pipeline stages and the decision queue
+  // four queued events, their turns with rollbacks and reserved cycles,
+  // five pipeline stages and the decision queue
   a_decision_count :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
-      (decisions <= events) && (events - decisions <= 16));
+      (decisions <= events) && (events - decisions <= 32));
 
   a_drops_sent :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) drops_sent <= overruns);

@@ -36,6 +36,11 @@ module kp_link_chk #(
     input logic [14:0] lk_used_cells,
     input logic [14:0] lk_held_cells,
     input logic res_valid,
+    input logic roll_full,
+    input logic roll_take,
+    input logic [7:0] roll_take_cells,
+    input logic un_push_ready,
+    input logic [NUM_PORTS-1:0] pt_res_ready,
     input logic rs_admit,
     input logic rs_vd_good,
     input logic rs_failed,
@@ -363,6 +368,21 @@ module kp_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
       res_valid && rs_carve |-> !un_push_valid);
 
+  // resolution never waits for room in the rollback or uncharge queue, so a
+  // packet is resolved in every cycle in which a port has one ready
+  a_resolve_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) (|pt_res_ready) |-> res_valid);
+
+  a_roll_room :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) rb_add |-> !roll_full);
+
+  a_unch_room :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) un_push_valid |-> un_push_ready);
+
+  // a chain leaves the rollback queue in order, whole
+  a_roll_take :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) roll_take |-> roll_take_cells != '0);
+
   // uncharge handshake
   a_unch_hold :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
@@ -457,5 +477,10 @@ bind kp_link kp_link_chk #(
     .wk_pkt_desc(wk_pkt_desc),
     .lk_rd_rl(lk_rd_rl),
     .lk_rel0_carve(lk_rel0_carve),
-    .lk_rel1_carve(lk_rel1_carve)
+    .lk_rel1_carve(lk_rel1_carve),
+    .roll_full(roll_full),
+    .roll_take(roll_take),
+    .roll_take_cells(roll_data[2*CELL_W+:CC_W]),
+    .un_push_ready(unch_ready),
+    .pt_res_ready(pt_res_ready)
 );

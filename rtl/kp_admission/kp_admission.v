@@ -79,8 +79,8 @@ module kp_admission (
 
   localparam NQ = NUM_PORTS * KP_PRIOS;
   localparam MARK_W = 1 + KP_PORT_W;
-  localparam MARK_DEPTH = 16;
-  localparam DQ_DEPTH = 4;
+  localparam MARK_DEPTH = 32;
+  localparam DQ_DEPTH = 8;
 
   input wire clk;
   input wire rst_n;

@@ -60,6 +60,7 @@ module kp_link (
   parameter ROWS = 2048;
   parameter PEND_DEPTH = 16;
   parameter DEC_DEPTH = 32;
+  parameter ROLL_DEPTH = 8;
 
   // verilator lint_off UNUSEDPARAM
   `include "kp_params.vh"
@@ -72,6 +73,7 @@ module kp_link (
   localparam ROW_W = $clog2(ROWS);
   localparam CELL_W = BANK_W + ROW_W;
   localparam CC_W = KP_PKT_CELLS_W;
+  localparam ROLL_W = 2 * CELL_W + CC_W;
   localparam DEC_ST_W = KP_DEC_W - KP_DEC_ADMIT;
   localparam [KP_LEN_W-1:0] FCS_BYTES = 4;
   localparam [31:0] LAST_PORT_32 = NUM_PORTS - 1;
@@ -221,7 +223,7 @@ module kp_link (
   wire [BANK_W-1:0] link_bank = link_prev[CELL_W-1:ROW_W];
 
   // resolution: one packet a cycle, ports in turn
-  wire splice_ready;
+  wire roll_room;
   wire unch_ready;
   wire [NUM_PORTS-1:0] res_cand;
   wire [NUM_PORTS-1:0] res_back;
@@ -238,7 +240,7 @@ module kp_link (
       assign res_back[p] = !commit && (pt_res_cells[p*CC_W+:CC_W] != {CC_W{1'b0}});
 
       // a port waits only for the resources its head packet needs
-      assign res_cand[p] = pt_res_ready[p] && (splice_ready || !res_back[p]) && (unch_ready || !need_unch);
+      assign res_cand[p] = pt_res_ready[p] && (roll_room || !res_back[p]) && (unch_ready || !need_unch);
     end
   endgenerate
   reg [KP_PORT_W-1:0] rr_q;
@@ -393,10 +395,45 @@ module kp_link (
   wire [CELL_W-1:0] rb_splice_data;
   wire rb_busy;
   wire rl_busy;
+  wire splice_ready;
   wire [BANKS-1:0] rb_walk_block;
   wire [BANKS-1:0] lr_full;
   wire [BANK_W-1:0] rb_bank = rb_free_cell[CELL_W-1:ROW_W];
   wire rb_add = |(res_pop & res_back);
+
+  // rolled-back chains wait here for their splice
+  // A splice can wait for the link write buffer of the list's tail bank, while
+  // packets complete at up to one a cycle, so resolution never waits for it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire roll_wr_ready;
+  wire [$clog2(ROLL_DEPTH):0] roll_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire roll_empty;
+  wire roll_full;
+  wire roll_valid;
+  wire [ROLL_W-1:0] roll_data;
+  wire roll_take = roll_valid && splice_ready;
+
+  kp_fifo #(
+      .WIDTH (ROLL_W),
+      .DEPTH (ROLL_DEPTH),
+      .BYPASS(1)
+  ) u_roll_queue (
+      .clk(clk),
+      .scan_en(scan_en),
+      .rst_n(rst_n),
+      .wr_valid(rb_add),
+      .wr_ready(roll_wr_ready),
+      .wr_data({rs_cells, rs_tail, rs_head}),
+      .rd_valid(roll_valid),
+      .rd_ready(splice_ready),
+      .rd_data(roll_data),
+      .count(roll_count),
+      .full(roll_full),
+      .empty(roll_empty)
+  );
+
+  assign roll_room = !roll_full;
 
   // a rolled-back chain is joined to the list by one link write in its tail's bank
   // An empty list takes a chain without a link write, so the bank of its
@@ -410,10 +447,10 @@ module kp_link (
   ) u_roll (
       .clk(clk),
       .rst_n(rst_n),
-      .rb_add_valid(rb_add),
-      .rb_add_head(rs_head),
-      .rb_add_tail(rs_tail),
-      .rb_add_cells(rs_cells),
+      .rb_add_valid(roll_take),
+      .rb_add_head(roll_data[CELL_W-1:0]),
+      .rb_add_tail(roll_data[CELL_W+:CELL_W]),
+      .rb_add_cells(roll_data[2*CELL_W+:CC_W]),
       .rb_tail_bank(rb_tail_bank),
       .rb_splice_en(rb_splice_en),
       .rb_splice_row(rb_splice_row),
@@ -756,7 +793,7 @@ module kp_link (
   assign lk_held_cells = held_q;
   assign lk_used_cells = used_q;
   assign lk_int_parity = parity_q;
-  assign lk_busy = (|pt_busy) || cm_valid_q || rb_busy || rl_busy || qu_busy || wk_busy
+  assign lk_busy = (|pt_busy) || cm_valid_q || rb_busy || !roll_empty || rl_busy || qu_busy || wk_busy
                  || (|fl_busy) || (|lr_busy);
 
 endmodule

@@ -19,7 +19,7 @@ module kp_link_rel (
     rl_busy
 );
 
-  parameter UNCH_DEPTH = 4;
+  parameter UNCH_DEPTH = 8;
 
   // verilator lint_off UNUSEDPARAM
   `include "kp_params.vh"
