@@ -5,11 +5,21 @@ set clock_period 3000
 # port budget
 # Every port is synchronous to clk. The MAC, host and register neighbours are
 # taken to use a fifth of the cycle outside the block (600 ps), leaving 2.4 ns
-# for logic between a port and the first or last register inside. The minimum
-# of 50 ps is a clock-to-output of the neighbour's flip-flop at the fast corner,
-# which layout must hold against.
+# for logic between a port and the first or last register inside. An input's
+# minimum of 50 ps is the clock-to-output of the neighbour's flip-flop at the
+# fast corner. An output's minimum is negative: the neighbour's register is
+# given a hold requirement of 50 ps with no delay in front of it, so every
+# output must stay stable until 50 ps after the edge, the same budget as the
+# inputs.
 set port_delay_max 600
-set port_delay_min 50
+set input_delay_min 50
+set output_delay_min -50
+
+# port loads
+# Each input is driven by an x2 buffer of the library, and each output drives
+# 4 fF, about four buffer inputs and a short wire into the neighbour.
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 4
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -63,9 +73,12 @@ if {[llength $scan_en_port] > 0} {
 }
 
 set_input_delay -max $port_delay_max -clock clk_io $data_inputs
-set_input_delay -min $port_delay_min -clock clk_io $data_inputs
+set_input_delay -min $input_delay_min -clock clk_io $data_inputs
 set_output_delay -max $port_delay_max -clock clk [all_outputs]
-set_output_delay -min $port_delay_min -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
+set_load $port_load [all_outputs]
 
 
 # design rules

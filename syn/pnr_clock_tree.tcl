@@ -20,7 +20,8 @@ set ::sta_recovery_removal_checks_enabled 1
 # The values are the port budget of kp_top.sdc. The skew between a
 # neighbour's register and this one is taken as zero.
 set port_delay_max 600
-set port_delay_min 50
+set input_delay_min 50
+set output_delay_min -50
 
 set reference [get_pins -quiet {u_reset_sync.g_stage\[1\].sync_q*/CLK}]
 if {[llength $reference] != 1} {
@@ -39,6 +40,6 @@ delete_clock [get_clocks clk_io]
 unset_output_delay -clock [get_clocks clk] [all_outputs]
 
 set_input_delay -max $port_delay_max -clock [get_clocks clk] -reference_pin $reference $data_inputs
-set_input_delay -min $port_delay_min -clock [get_clocks clk] -reference_pin $reference $data_inputs
+set_input_delay -min $input_delay_min -clock [get_clocks clk] -reference_pin $reference $data_inputs
 set_output_delay -max $port_delay_max -clock [get_clocks clk] -reference_pin $reference [all_outputs]
-set_output_delay -min $port_delay_min -clock [get_clocks clk] -reference_pin $reference [all_outputs]
+set_output_delay -min $output_delay_min -clock [get_clocks clk] -reference_pin $reference [all_outputs]
