@@ -944,8 +944,9 @@ which leaves out carved cells. A queue enters XOFF when an admitted frame's
 charge takes its ``pfc_occupancy`` above ``FLOOR + XOFF``, or when any part of
 the charge goes to headroom. A carved charge never does either. A queue leaves
 XOFF when it holds no headroom cells, its ``pfc_occupancy`` is below ``FLOOR +
-XON`` and no frame of the queue is being decided. A priority removed from ``CFG.LOSSLESS`` leaves XOFF, and so does a
-queue that the storm watchdog puts in drop mode.
+XON``, or is zero, and no frame of the queue is being decided. A priority
+removed from ``CFG.LOSSLESS`` leaves XOFF, and so does a queue that the storm
+watchdog puts in drop mode.
 
 The XOFF state follows the counters with a lag, and the pool check under
 Admission reads the state, not the counters. A frame's charge is in the

@@ -5,7 +5,8 @@
 // carries every paused priority, is raised within the refresh period, not counting
 // cycles in which a frame is still being sent.
 // A second property: a lossless priority leaves XOFF only from a cycle with no headroom
-// cells and no decision of its queue, unless the storm watchdog takes it out.
+// cells, an occupancy below FLOOR + XON or of zero, and no decision of its queue, unless
+// the storm watchdog takes it out.
 // CHECK_REFRESH and CHECK_LEAVE keep the assertions of each property, so that the prove
 // tasks can take them one group at a time.
 module kp_pfc_formal #(
@@ -138,7 +139,8 @@ module kp_pfc_formal #(
   wire  [7:0] left = xoff_q & ~pf_xoff & lossless_q & ~pf_drop_mode;
 
   for (genvar i = 0; i < 8; i++) begin : g_below
-    assign below[i] = {1'b0, in_occ[i*15+:15]} < {1'b0, in_floor[i*15+:15]} + {1'b0, in_xon[i*15+:15]};
+    assign below[i] = ({1'b0, in_occ[i*15+:15]} < {1'b0, in_floor[i*15+:15]} + {1'b0, in_xon[i*15+:15]})
+        || (in_occ[i*15+:15] == 15'd0);
   end
 
   always_ff @(posedge clk) begin
@@ -151,7 +153,7 @@ module kp_pfc_formal #(
 
   always_ff @(posedge clk) begin
     if (rst_n && CHECK_LEAVE) begin
-      assert ((left & (pending_q | hdrm_nz_q)) == 8'd0);
+      assert ((left & (pending_q | hdrm_nz_q | ~below_q)) == 8'd0);
     end
   end
 

@@ -94,8 +94,12 @@ module kp_pfc (
       wire [KP_CNT_W:0] xon_level = cs_floor[q*KP_CNT_W+:KP_CNT_W] + cs_xon[q*KP_CNT_W+:KP_CNT_W];
 
       assign q_above_xoff[q] = {1'b0, occ} > xoff_level;
-      assign q_below_xon[q] = {1'b0, occ} < xon_level;
       assign q_empty[q] = occ == {KP_CNT_W{1'b0}};
+
+      // an empty queue counts as below XON, because with FLOOR and XON at 0 the
+      // comparison alone never holds and the queue would stay in XOFF
+      assign q_below_xon[q] = ({1'b0, occ} < xon_level) || q_empty[q];
+
       assign q_enq_hit[q] = ad_enq_qid == QID;
       assign q_rel[q] = lk_rel0_valid && (lk_rel0_qid == QID);
     end

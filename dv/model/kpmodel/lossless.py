@@ -107,7 +107,7 @@ class XoffTiming:
             if headroom or self.occupancy + decision > self.xoff_level:
                 self.entering.add(cycle + 3)
         self.leaving = (self.xoff and decision is None and not self.hdrm_used and
-                        self.occupancy < self.xon_level)
+                        (self.occupancy < self.xon_level or self.occupancy == 0))
         self.cycle += 1
         return state
 
@@ -259,10 +259,8 @@ class StagedModel(KpModel):
             return
         certain.release(1)
         port, prio = divmod(qid, 8)
-        if certain.xoff and not certain.hdrm_used:
-            floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
-            if certain.occupancy < floor + self.queue_cfg(port, prio, regs.Q_XON):
-                self._set_certain(qid, False)
+        if certain.xoff and not certain.hdrm_used and self.below_xon(port, prio, certain.occupancy):
+            self._set_certain(qid, False)
 
     def _set_certain(self, qid, state):
         certain = self.certain[qid]
@@ -282,10 +280,8 @@ class StagedModel(KpModel):
     def _high_leave_check(self, qid):
         high = self.high[qid]
         port, prio = divmod(qid, 8)
-        if high.xoff and not high.hdrm_used:
-            floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
-            if high.occupancy < floor + self.queue_cfg(port, prio, regs.Q_XON):
-                self._set_high(qid, False)
+        if high.xoff and not high.hdrm_used and self.below_xon(port, prio, high.occupancy):
+            self._set_high(qid, False)
 
     def write(self, addr, value):
         super().write(addr, value)
@@ -411,8 +407,8 @@ class StagedModel(KpModel):
         """Whether one frame's charge can take the queue back into XOFF right after it has left.
 
         A frame that finds the queue in XOFF has its charge in the counters before the queue can leave, so it
-        never gives an exit. A frame decided after the exit finds at most FLOOR + XON - 1 cells and no
-        headroom, and enters XOFF only when it crosses the threshold or may fail the shared check on either
+        never gives an exit. A frame decided after the exit finds at most FLOOR + XON - 1 cells (none when both
+        are 0) and no headroom, and enters XOFF only when it crosses the threshold or may fail the shared check on either
         bound of the shared pool.
         """
         floor = self.queue_cfg(port, prio, regs.Q_FLOOR)

@@ -369,6 +369,11 @@ class KpModel:
     def queue_cfg(self, port, prio, offset):
         return self.cfg(regs.queue_reg(port, prio, offset))
 
+    def below_xon(self, port, prio, occupancy):
+        """The occupancy part of the XOFF leave condition, which an empty queue always meets."""
+        floor = self.queue_cfg(port, prio, regs.Q_FLOOR)
+        return occupancy == 0 or occupancy < floor + self.queue_cfg(port, prio, regs.Q_XON)
+
     def threshold_set(self, port, prio, shadow=False):
         """The queue's threshold set by name, active or as written to the shadow."""
         source = self.regs if shadow else self.active
@@ -785,10 +790,8 @@ class KpModel:
         self.charged_total -= 1
         if queue.drop_mode and not queue.pfc_occupancy:
             queue.drop_mode = False
-        if queue.xoff and not queue.hdrm_used:
-            floor = self.queue_cfg(queue.port, queue.prio, regs.Q_FLOOR)
-            if queue.pfc_occupancy < floor + self.queue_cfg(queue.port, queue.prio, regs.Q_XON):
-                self._set_xoff(queue, False)
+        if queue.xoff and not queue.hdrm_used and self.below_xon(queue.port, queue.prio, queue.pfc_occupancy):
+            self._set_xoff(queue, False)
 
     def _release(self, port, queue, cells, carved):
         """A release of cells of one packet, by its carved bit."""

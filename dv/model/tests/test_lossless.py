@@ -264,3 +264,24 @@ def test_drop_mode_ends_with_carved_cells_left():
     model.cell_taken(0, PRIO, XOFF + 1)
     queue = model.queues[PRIO]
     assert not queue.drop_mode and queue.carve_used == 10
+
+
+def test_empty_queue_leaves_with_zero_xon():
+    model = lossless_model()
+    model.write(regs.queue_reg(0, PRIO, regs.Q_XON), 0)
+    model.write(regs.COMMIT, 1)
+    arrive(model, 0, 25, 8, 30)
+    settle(model, 30)
+    assert model.known_xoff(0, PRIO)
+    model.cycle = 40
+    model.frame_readable(0, PRIO, PRIO, 25)
+    model.cell_taken(0, PRIO, 24)
+    assert model.high[PRIO].xoff
+    model.cell_taken(0, PRIO, 1)
+    assert not model.high[PRIO].xoff
+    assert not model.queues[PRIO].xoff and not model.known_xoff(0, PRIO)
+
+
+def test_timing_leaves_when_empty():
+    timing = XoffTiming(0, XOFF, 0, occupancy=1, xoff_state=True)
+    assert timing.step(releases=1) and not timing.step()

@@ -18,6 +18,10 @@ def set_thresholds(bench, qid, floor=10, xoff=20, xon=5):
     bench.xon[qid] = xon
 
 
+def below_xon(bench, qid, occ):
+    return occ < bench.floor[qid] + bench.xon[qid] or occ == 0
+
+
 async def wait_req(bench, port, limit):
     start = bench.cycle
     while bench.cycle - start < limit:
@@ -136,6 +140,33 @@ async def xon_hysteresis(dut):
     await bench.wait(100)
     assert len(bench.frames(port)) == 2
     assert not (bench.busy_trace[-1] >> port) & 1, "pf_busy stays high on an idle port"
+
+
+@cocotb.test()
+async def xon_with_zero_thresholds(dut):
+    bench = PfcBench(dut)
+    port = bench.num_ports - 1
+    qid = queue(bench, 3)
+    set_thresholds(bench, qid, floor=0, xoff=3, xon=0)
+    bench.lossless[port] = 1 << 3
+    await bench.start()
+
+    await bench.enqueue(qid, 4)
+    await wait_frames(bench, port, 1)
+    check_frame(bench, bench.frames(port)[0], port, [3])
+
+    # with FLOOR + XON = 0 any cell left keeps the queue paused
+    await bench.set_occ(qid, 1)
+    await bench.wait(40)
+    assert bench.xoff_now(qid) and len(bench.frames(port)) == 1
+
+    # the empty queue leaves
+    await bench.set_occ(qid, 0)
+    await wait_frames(bench, port, 2, limit=40)
+    assert not bench.xoff_now(qid)
+    check_frame(bench, bench.frames(port)[1], port, [], [3])
+    await bench.wait(5)
+    assert bench.ev_xoff[port] == 1 and bench.ev_xon[port] == 1
 
 
 @cocotb.test()
@@ -570,14 +601,14 @@ async def random_traffic(dut):
         cycle = first_cycle + step
         for qid in range(bench.nq):
             quiet = all(
-                not hdrm_log[s][qid] and occ_log[s][qid] < bench.floor[qid] + bench.xon[qid]
+                not hdrm_log[s][qid] and below_xon(bench, qid, occ_log[s][qid])
                 and not (enq_log[s][0] and enq_log[s][1] == qid) and not pend_log[s][qid]
                 for s in range(step, step + 3)
             )
             if quiet:
                 assert not (paused(cycle + 3) >> qid) & 1, f"queue {qid} still paused in cycle {cycle + 3}"
             # a queue whose leave condition is met while it decides a frame stays paused
-            met = not hdrm_log[step][qid] and occ_log[step][qid] < bench.floor[qid] + bench.xon[qid]
+            met = not hdrm_log[step][qid] and below_xon(bench, qid, occ_log[step][qid])
             if met and pend_log[step][qid] and (paused(cycle) >> qid) & 1:
                 held += 1
                 assert (paused(cycle + 1) >> qid) & 1, f"queue {qid} left XOFF while deciding in cycle {cycle}"
