@@ -42,11 +42,18 @@ counted.
 
 After reset the QP context memory is cleared, one entry per cycle, which takes
 4,096 cycles. ``STATUS.QP_INIT_DONE`` rises when it is finished. Until then
-``mac_rx_tready`` is low on every port. The register port accepts accesses from
-the third cycle after ``rst_n`` rises, and QP commands issued before
+``mac_rx_tready`` is low on every port. QP commands issued before
 ``QP_INIT_DONE`` wait until the clear is finished.
 
-In the first cycles after reset the outputs are as follows.
+A reset leaves the Q-Channel stopped (see Power management). Cycles after
+reset are counted from the cycle in which ``rst_n`` rises, which is cycle 0,
+and a transfer is accepted in the cycle at whose end its valid and ready are
+both high. With ``qreqn`` high through the reset, ``qacceptn`` rises at the
+fifth rising edge of ``clk`` after ``rst_n`` rises, and the register port and
+the credit return accept transfers from cycle 5.
+
+In the first cycles after reset the outputs are as follows, with ``qreqn``
+high through the reset.
 
 =====================  ==========================================================
 Output                 Value after reset
@@ -56,12 +63,12 @@ Output                 Value after reset
 ``pfc_tvalid``         0
 ``tx_pause``           0
 ``host_tvalid``        0
-``cr_tready``          1 from the third cycle after reset
+``cr_tready``          0 in cycles 0 to 4, 1 from cycle 5
 ``cnp_tvalid``         0
-``s_axil_*ready``      1 from the third cycle after reset
+``s_axil_*ready``      0 in cycles 0 to 4, 1 from cycle 5
 ``s_axil_bvalid``,     0
 ``s_axil_rvalid``
-``qacceptn``           1 (run)
+``qacceptn``           0 (stopped) in reset and in cycles 0 to 4, 1 from cycle 5
 ``qdeny``              0
 ``qactive``            follows its inputs (see Power management)
 ``irq``                0
@@ -1170,7 +1177,8 @@ first that the MAC offers after the stop and its beats are offered in back-to-ba
 cycles. When the MAC offers data frames ahead of it, also in back-to-back beats,
 the bound grows by one cycle for each of their beats. That bound is the synchronizer, the return to run, the
 frame's beats and the 8 cycles above, and it is added to the clock
-controller's own wake time in the partner's delay budget.
+controller's own wake time in the partner's delay budget. After a reset, which
+stops the block, the frame also waits for ``QP_INIT_DONE``.
 
 Registers
 =========
@@ -1401,6 +1409,12 @@ pulse of ``qreqn`` that no rising edge samples is not seen.
 * While stopped, ``mac_rx_tready``, ``cr_tready`` and the register port's
   ready outputs are low, and the clock may be stopped.
 * ``qreqn`` rising ends the stop, and ``qacceptn`` rises.
+* A reset stops the block. ``qacceptn`` and ``qdeny`` are low in every cycle
+  of the reset and stay low after it until the block acts on ``qreqn`` high,
+  so a reset released with ``qreqn`` low leaves the block stopped until
+  ``qreqn`` rises. The block samples ``qreqn`` from the third rising edge of
+  ``clk`` after ``rst_n`` rises, and ``qacceptn`` rises no earlier than the
+  fifth.
 
 ``qactive`` is high while any ``mac_rx_tvalid``, ``cr_tvalid``,
 ``s_axil_awvalid``, ``s_axil_wvalid`` or ``s_axil_arvalid`` is high, a pause

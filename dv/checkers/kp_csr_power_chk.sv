@@ -21,6 +21,10 @@ module kp_csr_power_chk (
       qreqn, 2
   ));
 
+  // stopped throughout reset, as the channel leaves it
+  a_reset_stopped :
+  assert property (@(posedge clk) disable iff (kp_scan_pkg::scan_dirty) !rst_n |-> !qacceptn && !qdeny);
+
   // q-channel handshake, on the synchronized request
   a_not_accept_and_deny :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) !(!qacceptn && qdeny));

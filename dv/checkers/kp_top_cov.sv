@@ -288,6 +288,7 @@ module kp_top_cov #(
   logic irq_q;
   logic qacceptn_q;
   logic qdeny_q;
+  logic qstop_q;
   logic burst_q;
   logic asleep_q;
   logic all_asleep;
@@ -326,7 +327,7 @@ module kp_top_cov #(
 
       if (!qacceptn && qacceptn_q) u_qchannel.sample(0);
       if (qdeny && !qdeny_q) u_qchannel.sample(1);
-      if (qacceptn && !qacceptn_q) u_qchannel.sample(2);
+      if (qacceptn && !qacceptn_q && qstop_q) u_qchannel.sample(2);
 
       if (commit && lk_used_cells != '0) u_commit.sample(1'b1);
 
@@ -345,14 +346,18 @@ module kp_top_cov #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_q <= 1'b0;
-      qacceptn_q <= 1'b1;
+      qacceptn_q <= 1'b0;
       qdeny_q <= 1'b0;
+      qstop_q <= 1'b0;
       burst_q <= 1'b0;
       asleep_q <= 1'b0;
     end else begin
       irq_q <= irq;
       qacceptn_q <= qacceptn;
       qdeny_q <= qdeny;
+      // the exit that follows a reset is not a resume from an accepted stop
+      if (!qacceptn && qacceptn_q) qstop_q <= 1'b1;
+      else if (qacceptn) qstop_q <= 1'b0;
       if (bf_wr_valid && bf_wr_write && (asleep_q || all_asleep)) burst_q <= 1'b1;
       else if (lk_used_cells == '0 && !bf_wr_valid) burst_q <= 1'b0;
       if (bf_wr_valid && bf_wr_write) asleep_q <= 1'b0;

@@ -1,7 +1,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from kp4env import PortsEnv, random_frame
 from kpenv import packets, random_pause, regs, watchdog
@@ -9,12 +9,15 @@ from kpenv import packets, random_pause, regs, watchdog
 QPN = 0x000601
 QPNS = (QPN, 0x000602, 0x010603, 0x000604)
 PORTS = 4
+# the reset leaves the Q-Channel stopped, and with qreqn high the exit opens the ports in this cycle
+READY_CYCLE = 5
 
 
 async def sample_readies(env, cycles, trace):
+    """Values of the middle of cycles 0 to cycles - 1, called in cycle 0, the cycle in which rst_n rises."""
     dut = env.dut
     for _ in range(cycles):
-        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         trace.append((int(dut.s_axil_arready.value), int(dut.s_axil_awready.value), int(dut.s_axil_wready.value),
                       int(dut.cr_tready.value), int(dut.mac_rx_tready.value), int(dut.mac_rx_tvalid.value),
                       int(dut.pfc_tvalid.value), int(dut.host_tvalid.value), int(dut.cnp_tvalid.value)))
@@ -85,11 +88,11 @@ async def kp4_reset_in_mid_traffic(dut):
         if write_resp != 0:
             env.error(f"first write after reset: response {write_resp}")
         env.model.write(regs.INT_ENABLE, 0x2A)
-        for index, sample in enumerate(trace[:2]):
+        for cycle, sample in enumerate(trace[:READY_CYCLE]):
             if any(sample[:4]):
-                env.error(f"ready high in cycle {index + 1} after reset: {sample}")
-        if not all(trace[3][:4]):
-            env.error(f"register or credit port not ready in cycle 4 after reset: {trace[3]}")
+                env.error(f"ready high in cycle {cycle} after reset: {sample}")
+        if not all(trace[READY_CYCLE][:4]):
+            env.error(f"register or credit port not ready in cycle {READY_CYCLE} after reset: {trace[READY_CYCLE]}")
         for sample in trace:
             if sample[4]:
                 env.error("mac_rx_tready high during the QP memory clear")

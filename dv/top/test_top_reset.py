@@ -1,17 +1,20 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from kpenv import KpEnv, packets, random_pause, regs, watchdog
 
 QPN = 0x000601
+# the reset leaves the Q-Channel stopped, and with qreqn high the exit opens the ports in this cycle
+READY_CYCLE = 5
 
 
 async def sample_readies(env, cycles, trace):
+    """Values of the middle of cycles 0 to cycles - 1, called in cycle 0, the cycle in which rst_n rises."""
     dut = env.dut
     for _ in range(cycles):
-        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         trace.append((int(dut.s_axil_arready.value), int(dut.s_axil_awready.value), int(dut.cr_tready.value),
                       int(dut.mac_rx_tready.value), int(dut.mac_rx_tvalid.value)))
 
@@ -65,11 +68,11 @@ async def reset_in_mid_traffic(dut):
         env.log.info("arready, awready, cr_tready, mac_rx_tready, mac_rx_tvalid after reset: %s", trace)
         if value != 0x4B500001 or resp != 0:
             env.error(f"first read after reset: 0x{value:08x} response {resp}")
-        for index, (arready, awready, cr_ready, mac_ready, mac_valid) in enumerate(trace[:2]):
+        for cycle, (arready, awready, cr_ready, mac_ready, mac_valid) in enumerate(trace[:READY_CYCLE]):
             if arready or awready or cr_ready:
-                env.error(f"ready high in cycle {index + 1} after reset: {trace[index]}")
-        if not all(trace[3][:3]):
-            env.error(f"register or credit port not ready in cycle 4 after reset: {trace[3]}")
+                env.error(f"ready high in cycle {cycle} after reset: {trace[cycle]}")
+        if not all(trace[READY_CYCLE][:3]):
+            env.error(f"register or credit port not ready in cycle {READY_CYCLE} after reset: {trace[READY_CYCLE]}")
         if any(sample[3] for sample in trace):
             env.error("mac_rx_tready high during the QP memory clear")
         if not all(sample[4] for sample in trace):

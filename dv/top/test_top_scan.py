@@ -14,7 +14,8 @@ from kprx import pfc_frame
 SCAN_CYCLES = 2000
 IDLE_CYCLES = 1000
 FIRST_CYCLES = 8
-READY_FROM_CYCLE = 3
+# the reset leaves the Q-Channel stopped, and with qreqn high the exit raises qacceptn and the readies here
+READY_FROM_CYCLE = 5
 FRAMES_PER_PORT = {1: 160, 4: 48}
 TABLE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "checkers")
 
@@ -185,10 +186,12 @@ def check_first_cycles(env, trace, label):
     for cycle, sample in enumerate(trace):
         wrong = [f"{name} 0x{sample[name]:x}" for name in LOW_AFTER_RESET
                  if sample[name] and RESPONSE_TO.get(name) not in taken]
-        if sample["qacceptn"] != 1:
-            wrong.append("qacceptn 0")
+        if sample["qacceptn"] != int(cycle >= READY_FROM_CYCLE):
+            wrong.append(f"qacceptn {sample['qacceptn']}")
         if cycle >= READY_FROM_CYCLE:
             wrong += [f"{name} 0" for name in READY_AFTER_RESET if not sample[name] and name not in taken]
+        else:
+            wrong += [f"{name} 1" for name in READY_AFTER_RESET if sample[name]]
         if any(sample[name] for name in QACTIVE_INPUTS) and not sample["qactive"]:
             wrong.append("qactive 0 with a valid input high")
         if sample["scan_en"]:

@@ -72,17 +72,6 @@ module kp_csr_axil (
   input wire rd_err;
   output wire axil_open;
 
-  // ready after the first clock out of reset
-  reg live_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
   // write address and data, one write at a time
   reg aw_full_q;
   reg w_full_q;
@@ -92,8 +81,8 @@ module kp_csr_axil (
   reg [KP_AXIL_DATA_W-1:0] w_data_q;
   reg [STRB_W-1:0] w_strb_q;
 
-  wire aw_ready = live_q && !stopped && !aw_full_q && !b_valid_q;
-  wire w_ready = live_q && !stopped && !w_full_q && !b_valid_q;
+  wire aw_ready = !stopped && !aw_full_q && !b_valid_q;
+  wire w_ready = !stopped && !w_full_q && !b_valid_q;
   wire aw_take = s_axil_awvalid && aw_ready;
   wire w_take = s_axil_wvalid && w_ready;
   wire wr_fire = aw_full_q && w_full_q && !b_valid_q;
@@ -142,7 +131,7 @@ module kp_csr_axil (
   reg [KP_AXIL_ADDR_W-1:0] ar_addr_q;
   reg [KP_AXIL_DATA_W-1:0] r_data_q;
 
-  wire ar_ready = live_q && !stopped && !ar_full_q && !r_valid_q;
+  wire ar_ready = !stopped && !ar_full_q && !r_valid_q;
   wire ar_take = s_axil_arvalid && ar_ready;
 
   always @(posedge clk or negedge rst_n) begin

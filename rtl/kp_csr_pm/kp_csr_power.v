@@ -104,11 +104,14 @@ module kp_csr_power (
   assign qactive = inputs_active || unit_busy;
 
   // qreqn comes from the clock controller's domain
+  // The synchronizer resets to a request and the channel to stopped, so that qacceptn
+  // and qdeny are low in reset and a reset released with qreqn low leaves the block
+  // stopped. With qreqn high the exit then runs as after any stop.
   wire qreqn_sync;
 
   kp_sync #(
       .STAGES(2),
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b0)
   ) u_qreqn_sync (
       .clk(clk),
       .rst_n(rst_n),
@@ -123,7 +126,7 @@ module kp_csr_power (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_state_q <= Q_RUN;
+      q_state_q <= Q_STOPPED;
     end else begin
       case (q_state_q)
         Q_RUN: begin

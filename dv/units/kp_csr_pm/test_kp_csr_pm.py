@@ -805,6 +805,84 @@ async def q_channel_deny(dut):
     await release(bench)
 
 
+async def hold_reset(bench, cycles=8):
+    """Holds rst_n low for cycles and releases it just after a rising edge, which starts cycle 0.
+
+    Returns qacceptn and qdeny of the middle of every cycle in reset."""
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    outputs = []
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        outputs.append((int(dut.qacceptn.value), int(dut.qdeny.value)))
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    return outputs
+
+
+async def sample_cycles(dut, names, count):
+    """Values of the middle of cycles 0 to count - 1, called in cycle 0."""
+    trace = []
+    for _ in range(count):
+        await FallingEdge(dut.clk)
+        trace.append({name: int(getattr(dut, name).value) for name in names})
+    return trace
+
+
+# The unit has no reset synchronizer, so its cycles run two ahead of those of the block.
+UNIT_EXIT_CYCLE = 3
+READIES = ("s_axil_awready", "s_axil_wready", "s_axil_arready")
+
+
+@cocotb.test()
+async def q_channel_reset_run(dut):
+    """A reset with qreqn high: stopped in reset, then the exit, and a read offered from cycle 0."""
+    bench = await start(dut)
+    outputs = await hold_reset(bench)
+    assert all(pair == (0, 0) for pair in outputs), f"qacceptn and qdeny in reset: {outputs}"
+
+    read = cocotb.start_soon(bench.read(0x000))
+    names = ("qacceptn", "qdeny", "cs_qstopped", "s_axil_arvalid") + READIES
+    trace = await sample_cycles(dut, names, UNIT_EXIT_CYCLE + 4)
+    for cycle, sample in enumerate(trace):
+        stopped = cycle < UNIT_EXIT_CYCLE
+        assert sample["qacceptn"] == int(not stopped) and sample["cs_qstopped"] == int(stopped), \
+            f"cycle {cycle}: {sample}"
+        assert not sample["qdeny"], f"qdeny in cycle {cycle}"
+        if stopped:
+            assert not any(sample[name] for name in READIES), f"ready in cycle {cycle}: {sample}"
+    taken = [cycle for cycle, sample in enumerate(trace) if sample["s_axil_arvalid"] and sample["s_axil_arready"]]
+    assert taken and taken[0] == UNIT_EXIT_CYCLE, f"read address taken in cycles {taken}"
+    value, resp = await read
+    assert resp == RESP_OKAY and value == 0x4B500000 | bench.num_ports
+
+
+@cocotb.test()
+async def q_channel_reset_stopped(dut):
+    """A reset of a stopped block released with qreqn low leaves it stopped until qreqn rises."""
+    bench = await start(dut)
+    accept_n, deny = await stop(bench)
+    assert accept_n == 0 and deny == 0
+
+    outputs = await hold_reset(bench)
+    assert all(pair == (0, 0) for pair in outputs), f"qacceptn and qdeny in reset: {outputs}"
+
+    # the drop counters clear after reset, so a request taken now would be denied
+    names = ("qacceptn", "qdeny", "cs_qstopped", "cs_rx_hold") + READIES
+    trace = await sample_cycles(dut, names, 200)
+    for cycle, sample in enumerate(trace):
+        expected = {"qacceptn": 0, "qdeny": 0, "cs_qstopped": 1, "cs_rx_hold": 1, **{name: 0 for name in READIES}}
+        assert sample == expected, f"cycle {cycle} after the release: {sample}"
+
+    await FallingEdge(dut.clk)
+    dut.qreqn.value = 1
+    edges = await edges_until(dut, "qacceptn", 1)
+    assert edges == 3, f"qacceptn rose at edge {edges} after qreqn"
+    assert int(dut.qdeny.value) == 0
+    assert await bench.read_ok(0x008) & 0x2 == 0, "STATUS.Q_STOPPED after the exit"
+
+
 @cocotb.test()
 async def receive_clock_enables(dut):
     bench = await start(dut)
