@@ -27,14 +27,14 @@ module kp_ingress_port_chk #(
     input logic             frame_start,
     input logic             abort_now,
     input logic             ctrl_beat,
-    input logic             ctrl_open
+    input logic             ctrl_open,
+    input logic             beat_valid,
+    input logic             beat_last,
+    input logic             close_cell,
+    input logic             close_last,
+    input logic             runt,
+    input logic             overflow_event
 );
-
-  // the queue never overflows at the rated load; an overload test turns this check off
-`ifndef KP_CHK_ALLOW_OVERLOAD
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) !overflow);
-`endif
 
   // queue pointers
   a_count :
@@ -60,6 +60,64 @@ module kp_ingress_port_chk #(
 
   a_pop_committed :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) pop |-> commit_ptr_q != rd_ptr_q);
+
+  // cell queue overflow
+  localparam logic [PTR_W-1:0] FULL = PTR_W'(DEPTH);
+  localparam logic [PTR_W-1:0] TWO_FREE = PTR_W'(DEPTH - 2);
+
+  logic discard_q;
+  logic abort_owed_q;
+  logic frame_queued_q;
+
+  wire frame_end = beat_valid && sync_q && beat_last;
+  wire queued_before = frame_queued_q && !frame_start;
+  wire no_room = close_cell && !runt && !close_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+      abort_owed_q <= 1'b0;
+      frame_queued_q <= 1'b0;
+    end else begin
+      if (no_room && !beat_last) begin
+        discard_q <= 1'b1;
+      end else if (frame_end) begin
+        discard_q <= 1'b0;
+      end
+      if (no_room && queued_before) begin
+        abort_owed_q <= 1'b1;
+      end else if (push_abort) begin
+        abort_owed_q <= 1'b0;
+      end
+      if (take) begin
+        frame_queued_q <= queued_before || close_ok;
+      end
+    end
+  end
+
+  // a first cell needs room for the second, and waits behind no abort cell
+  a_first_room :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      close_cell && !runt && !queued_before
+      |-> close_ok == (!abort_pend_q && (count_q <= TWO_FREE || (close_last && count_q != FULL))));
+
+  a_later_room :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      close_cell && !runt && queued_before |-> close_ok == (count_q != FULL));
+
+  a_overflow_event :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) overflow_event == no_room);
+
+  // the rest of an overflowed frame is discarded up to its last beat
+  a_discard_rest :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) discard_q |-> !take && !overflow_event);
+
+  // the abort cell of a later overflow is queued in the first cycle with a free entry
+  a_abort_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) abort_owed_q |-> abort_pend_q);
+
+  a_abort_at_room :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) abort_owed_q && count_q != FULL |-> push_abort);
 
   // a frame that overflows after its first cell has its header cells queued
   a_abort_after_headers :
@@ -123,5 +181,11 @@ bind kp_ingress_port kp_ingress_port_chk #(
     .frame_start   (frame_start),
     .abort_now     (abort_now),
     .ctrl_beat     (ctrl_beat),
-    .ctrl_open     (ctrl_open)
+    .ctrl_open     (ctrl_open),
+    .beat_valid    (ig_valid_s1),
+    .beat_last     (ig_last_s1),
+    .close_cell    (close_cell),
+    .close_last    (close_last),
+    .runt          (runt),
+    .overflow_event(port_ev[KP_IG_EV_OVERFLOW])
 );

@@ -111,6 +111,7 @@ module kp_top_cov #(
   localparam int EV_FCS = 2;
   localparam int EV_OVERSIZE = 3;
   localparam int EV_SYNC = 4;
+  localparam int EV_OVERFLOW = 5;
 
   covergroup cg_ingress with function sample (int event_kind);
     cp_event: coverpoint event_kind {
@@ -118,6 +119,7 @@ module kp_top_cov #(
       bins fcs = {EV_FCS};
       bins oversize = {EV_OVERSIZE};
       bins discard_sync = {EV_SYNC};
+      bins overflow = {EV_OVERFLOW};
     }
   endgroup
 
@@ -297,7 +299,7 @@ module kp_top_cov #(
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int e = EV_RUNT; e <= EV_SYNC; e++) begin
+        for (int e = EV_RUNT; e <= EV_OVERFLOW; e++) begin
           if (ig_ev[p*IG_EV_W+e]) u_ingress.sample(e);
         end
         if (ad_ev[p*AD_EV_W+0]) u_stat_drop.sample(ST_UNKNOWN_QP);

@@ -128,13 +128,11 @@ top_kp4_rate_sweep.FILTER.verilator := [.]length_sweep\b
 top_rate_sweep_telem.FILTER.verilator := [.]length_sweep_telem\b
 top_kp4_rate_sweep_telem.FILTER.verilator := [.]length_sweep_telem\b
 
-# above line rate on four ports, on Verilator only for the same reason; the ingress accumulator
-# fills, so its overflow checker is turned off
+# above line rate on four ports, so the cell queues overflow, on Verilator only for the same reason
 TESTS += top_kp4_rate_overload
 top_kp4_rate_overload.TOP := kp_top
 top_kp4_rate_overload.SOURCES := rtl/kp4.f
 top_kp4_rate_overload.PARAMS := NUM_PORTS=4 MAC_W=128
-top_kp4_rate_overload.DEFINES := KP_CHK_ALLOW_OVERLOAD
 top_kp4_rate_overload.MODULE := test_top_kp4_rate_overload
 
 # bounded waits with a header or drop event every cycle
@@ -266,12 +264,11 @@ top_kp4_burst.SOURCES := rtl/kp4.f
 top_kp4_burst.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_burst.MODULE := test_top_kp4_burst
 
-# past the tolerance the cell queue overflows on purpose, so its overflow checker is turned off
+# past the tolerance the cell queue of the fast port overflows
 TESTS += top_kp4_burst_over
 top_kp4_burst_over.TOP := kp_top
 top_kp4_burst_over.SOURCES := rtl/kp4.f
 top_kp4_burst_over.PARAMS := NUM_PORTS=4 MAC_W=128
-top_kp4_burst_over.DEFINES := KP_CHK_ALLOW_OVERLOAD
 top_kp4_burst_over.MODULE := test_top_kp4_burst_over
 
 # minimum-size RoCEv2 frames at line rate with PFC and other control frames among them, on both builds, on

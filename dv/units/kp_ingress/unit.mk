@@ -10,13 +10,12 @@ ingress_kp4.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ing
 ingress_kp4.MODULE := test_kp_ingress
 ingress_kp4.PARAMS := NUM_PORTS=4 MAC_W=128
 
-# four ports over the line rate, with the rated-load overflow check off
+# four ports over the line rate
 TESTS += ingress_kp4_overload
 ingress_kp4_overload.TOP := kp_ingress_tb
 ingress_kp4_overload.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
 ingress_kp4_overload.MODULE := test_kp_ingress_overload
 ingress_kp4_overload.PARAMS := NUM_PORTS=4 MAC_W=128
-ingress_kp4_overload.DEFINES := KP_CHK_ALLOW_OVERLOAD
 
 # burst tolerance, from an empty queue, with the figures of the specification
 TESTS += ingress_kp1_burst ingress_kp4_burst
@@ -29,7 +28,6 @@ ingress_kp4_burst.TOP := kp_ingress_tb
 ingress_kp4_burst.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
 ingress_kp4_burst.MODULE := test_kp_ingress_burst
 ingress_kp4_burst.PARAMS := NUM_PORTS=4 MAC_W=128
-ingress_kp4_burst.DEFINES := KP_CHK_ALLOW_OVERLOAD
 
 # cell queue overflow after the first two cells, with the merge held from the testbench
 TESTS += ingress_kp1_abort ingress_kp4_abort
@@ -37,13 +35,11 @@ ingress_kp1_abort.TOP := kp_ingress_tb
 ingress_kp1_abort.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
 ingress_kp1_abort.MODULE := test_kp_ingress_abort
 ingress_kp1_abort.PARAMS := NUM_PORTS=1 MAC_W=512
-ingress_kp1_abort.DEFINES := KP_CHK_ALLOW_OVERLOAD
 
 ingress_kp4_abort.TOP := kp_ingress_tb
 ingress_kp4_abort.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
 ingress_kp4_abort.MODULE := test_kp_ingress_abort
 ingress_kp4_abort.PARAMS := NUM_PORTS=4 MAC_W=128
-ingress_kp4_abort.DEFINES := KP_CHK_ALLOW_OVERLOAD
 
 # KP4 cell queues with short cells at a beat every cycle and the merge grant
 # taken away and given back, and abort cells behind them
@@ -52,7 +48,6 @@ ingress_kp4_queue.TOP := kp_ingress_tb
 ingress_kp4_queue.SOURCES := rtl/lib/lib.f rtl/kp_ingress/kp_ingress.f dv/units/kp_ingress/kp_ingress_tb.sv
 ingress_kp4_queue.MODULE := test_kp_ingress_queue
 ingress_kp4_queue.PARAMS := NUM_PORTS=4 MAC_W=128
-ingress_kp4_queue.DEFINES := KP_CHK_ALLOW_OVERLOAD
 
 # MAC control frames taken off the receive stream and turned into pause events
 TESTS += ingress_kp1_ctrl ingress_kp4_ctrl
