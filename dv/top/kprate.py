@@ -533,30 +533,59 @@ JUMBO = 9216
 BURST_SEED = 781
 
 
-def sized_frames(length, count, rng, start):
-    fitting = [kind for kind in KINDS if kind_minimum(kind) <= length]
+ROCE_KINDS = tuple(kind for kind in KINDS if kind[0] == "roce")
+
+
+def sized_frames(length, count, rng, start, kinds=KINDS):
+    fitting = [kind for kind in kinds if kind_minimum(kind) <= length]
     return [build_frame(fitting[index % len(fitting)], length, start + index, rng) for index in range(count)]
 
 
-async def run_burst(dut, title, length, count, strict, ports=4):
+async def run_burst(dut, title, length, count, strict, ports=4, kinds=KINDS, other=None):
     """Port 0 sends count frames of length at a beat every cycle, while the other ports send 65-byte frames
-    at 25 Gb/s for as long, every port starting from an empty queue."""
+    at 25 Gb/s for as long, or other frames each, every port starting from an empty queue.
+
+    Not strict, the burst is past the tolerance, and only port 0 may lose frames, each dropped whole at its
+    cell queue."""
     env = RateEnv(dut, BURST_SEED, ports, 128, WIRE_25G)
     env.driver.set_rate(0, None)
     rng = random.Random(BURST_SEED)
 
     async def body():
         await env.bring_up_rate()
-        beats = -(-length // 16) * count
-        other = int(beats * WIRE_25G / (SHORT + WIRE_OVERHEAD)) + 8
-        env.load_wire(0, sized_frames(length, count, rng, 0))
+        if other is None:
+            beats = -(-length // 16) * count
+            slow_count = int(beats * WIRE_25G / (SHORT + WIRE_OVERHEAD)) + 8
+        else:
+            slow_count = other
+        env.load_wire(0, sized_frames(length, count, rng, 0, kinds))
         for port in range(1, ports):
-            env.load_wire(port, sized_frames(SHORT, other, rng, 100000 * port))
+            env.load_wire(port, sized_frames(SHORT, slow_count, rng, 100000 * port, kinds))
         figures = await env.finish_rate(strict, lossless_ports=range(1, ports))
         env.report(title, figures)
+        if not strict:
+            check_burst_drops(env, figures)
         env.check()
 
     await watchdog(body(), 400000)
+
+
+def check_burst_drops(env, figures):
+    """Port 0 loses frames and every other port none. Each lost frame is counted in DROP_OVERFLOW of port 0 and
+    in no other counter, and none was admitted before it was dropped."""
+    fast, *slow = figures["ports"]
+    if not fast["lost"]:
+        env.error("port 0 lost no frame past the burst tolerance")
+    if fast["offered"] != fast["delivered"] + fast["lost"]:
+        env.error(f"port 0: {fast['offered']} frames offered, {fast['delivered']} delivered and {fast['lost']} lost")
+    if fast["DROP_OVERFLOW"] != fast["lost"] or fast["DROP_OVERRUN"]:
+        env.error(f"port 0: {fast['lost']} frames lost, DROP_OVERFLOW {fast['DROP_OVERFLOW']}, "
+                  f"DROP_OVERRUN {fast['DROP_OVERRUN']}")
+    if fast["admitted then ended"]:
+        env.error(f"port 0: {fast['admitted then ended']} frames admitted and then ended, not dropped whole")
+    for port, row in enumerate(slow, 1):
+        if row["lost"] or row["DROP_OVERFLOW"] or row["DROP_OVERRUN"] or row["offered"] != row["delivered"]:
+            env.error(f"port {port}: {row}")
 
 
 # control frames between the data frames of a rate run, by kind and weight; only the first two are acted on
