@@ -192,3 +192,44 @@ async def abort_cell_waiting(dut):
         await release(bench)
         compare(port, bench.take_cells(port), overflow_cells(frame, taken) + expected_cells(late, 9216)[0])
         check_events(bench, port, events())
+
+
+async def free_two(bench, port, after):
+    """After `after` cycles the merge takes two cells from the held port."""
+    await bench.wait(after)
+    set_hold(bench, 0)
+    await bench.wait(2)
+    set_hold(bench, 1 << port)
+
+
+@cocotb.test()
+async def one_cell_frame_at_abort_entry(dut):
+    """Two entries free up while the abort cell waits, a cycle later against a one-cell frame in each run: the
+    frame is dropped whole while the abort cell waits and taken whole once the abort cell is queued."""
+    bench = await ready(45)
+    taken = held_cells(bench)
+    outcomes = set()
+    for port in test_ports(bench):
+        for delay in range(12):
+            set_hold(bench, 1 << port)
+            frame = frame_bytes(bench.rng, (taken + 2) * CELL_BYTES)
+            item = bench.send(port, frame)
+            await mac_done(bench, port, item)
+            check_events(bench, port, events(rx=1, overflow=1))
+
+            # the abort cell enters the first entry that frees, and one is left
+            cocotb.start_soon(free_two(bench, port, delay))
+            await bench.wait(6)
+            short = frame_bytes(bench.rng, CELL_BYTES)
+            item = bench.send(port, short)
+            await mac_done(bench, port, item)
+            await bench.wait(8)
+            counts = bench.take_events(port)
+            dropped = counts[EV_OVERFLOW]
+            assert counts == events(rx=1, overflow=dropped) and dropped < 2, \
+                f"port {port}: events {dict(zip(EV_NAMES, counts))} for a one-cell frame"
+            outcomes.add(dropped)
+            await release(bench)
+            kept = [] if dropped else expected_cells(short, 9216)[0]
+            compare(port, bench.take_cells(port), overflow_cells(frame, taken) + kept)
+    assert outcomes == {0, 1}, f"outcomes {outcomes}, the sweep missed the abort cell's entry"
