@@ -673,9 +673,14 @@ has a new generation.
 
 The QP occupancy counts cells charged to the QP and not yet returned by the
 host. It rises at the admission of a frame that is not carved and falls on a
-credit return, or when such a frame fails its checks (rollback). A credit return or rollback applies only when
-the entry is valid, its tag matches and its generation equals the one carried,
-so operations for a removed QP never touch its successor.
+credit return, or when such a frame fails its checks (rollback). It saturates
+at 32,767. A saturated occupancy no longer counts the cells above it, so the
+host's later returns of them are clamped and counted in ``CR_UNDERFLOW``. A
+credit return or rollback applies only when the entry is valid, its tag
+matches and its generation equals the one carried, so operations for a removed
+QP do not touch its successor. GEN is 4 bits and wraps after 16 installs, so
+software must not install an entry a sixteenth time while the host holds
+credits, or the buffer holds packets, of an earlier install of it.
 
 =============================  ==============================================================
 Credit return case             Action
@@ -969,12 +974,29 @@ priority outside ``CFG.LOSSLESS`` and a queue in drop mode never enter XOFF.
 
 A PFC frame is requested when a priority enters XOFF, when one leaves XOFF, and
 when the port's refresh timer expires while any priority is in XOFF. The timer
-counts ``REFRESH`` cycles and restarts with every frame that carries an XOFF.
-Software sets ``REFRESH`` below the pause time that ``PAUSE_QUANTA`` gives at
-the port's line rate (one quantum is 5.12 ns at 100 Gb/s and 20.48 ns at
-25 Gb/s). A crossing in the same cycle as the timer expiry gives one frame with
-both. The request for an XOFF frame reaches the MAC within 20 cycles of the
-admission that crosses the threshold.
+restarts at the grant of every frame that carries an XOFF. While a priority
+is still in XOFF, ``pfc_req`` then rises again in cycle G + ``REFRESH``, where
+G is the grant cycle, or in the cycle after the frame's ``pfc_tlast`` is
+accepted when that is later. Software sets ``REFRESH`` below the pause time
+that ``PAUSE_QUANTA`` gives at the port's line rate (one quantum is 5.12 ns at
+100 Gb/s and 20.48 ns at 25 Gb/s). A crossing in the same cycle as the timer
+expiry gives one frame with both.
+
+The request for an XOFF frame is high in the cycle in which the queue enters
+XOFF, the third cycle after the decision that crosses the threshold. When that
+cycle falls between the grant of a PFC frame of the port and the acceptance of
+its ``pfc_tlast``, the request rises in the cycle after that acceptance. Counted from the MAC,
+let A be the cycle in which the beat that completes the crossing frame's
+second cell (its only cell in a frame of one cell) is accepted, and M the
+cycle in which the merge takes that cell from the port's cell queue. The
+frame's header event follows in cycle M + 4 and waits at most four cycles in
+the header queue of the QP pipeline, so ``pfc_req`` is high by cycle M + 13.
+In KP1, M is A + 4 (A + 3 for a frame of one cell). In KP4, M is at most
+A + 4c + 6, where c is the number of cells ahead of that cell in the cell queue
+when it is written, the frame's own first cell included. The wait therefore
+grows with the cells that the port has queued (see Burst tolerance). With no
+earlier frame in the queue, M is at most A + 10, and a full queue gives c of
+128.
 
 Every PFC frame carries all eight priorities of its port.
 
@@ -1014,11 +1036,13 @@ stalled. For each lossless priority the allowance is
 * two maximum frames, ``2 * ceil(MAX_FRAME / 64)`` cells: one that the local
   MAC is sending when the PFC request is made, and one that the partner has
   started when its response delay ends;
-* the bytes on the wire during the 20 cycles that the block may take from the
-  crossing to its request, the partner's response delay, the cable delay in
-  both directions and the PFC frame itself (84 bytes with preamble and gap),
-  taken at the worst packing of 85 wire bytes for each 2 cells, so
-  ``2 * ceil(bytes / 85)`` cells.
+* the bytes on the wire during the M - A + 13 cycles that the block may take
+  from the acceptance of the beat that completes the crossing frame's second
+  cell to its request (PFC generation), 17 cycles in KP1 and 4c + 19 in KP4
+  with c at the largest that the port's traffic builds, the partner's response
+  delay, the cable delay in both directions and the PFC frame itself (84 bytes
+  with preamble and gap), taken at the worst packing of 85 wire bytes for each
+  2 cells, so ``2 * ceil(bytes / 85)`` cells.
 
 ``HEADROOM`` must be at least the sum of the allowances of the port's lossless
 priorities, and ``SHARED_POOL`` plus all floors, headroom and carves must not
