@@ -38,7 +38,15 @@ block, so internal state leaves reset two clock edges after ``rst_n`` rises.
 There is one reset domain. A reset clears every register to the reset value
 given in this document, empties every queue, returns every buffer cell to the
 free lists and clears every statistic. Packets in flight are lost and are not
-counted.
+counted. A packet in flight on an output ends without ``tlast``, so the
+receivers of the host, CNP and PFC transmit streams and the register master
+must be reset with the block, as AXI4-Stream and AXI4-Lite require. That
+includes the reset that ``PARITY_FATAL`` calls for.
+
+A cycle is the clock period that ends at a rising edge of ``clk``, and the
+cycle in which ``rst_n`` rises is cycle 0. A transfer is accepted in the cycle
+at whose end its valid and ready are both high. An output is in cycle c as it
+stands before the edge that ends cycle c.
 
 After reset the QP context memory is cleared, one entry per cycle, which takes
 4,096 cycles. ``STATUS.QP_INIT_DONE`` rises when it is finished. Until then
@@ -184,7 +192,8 @@ Bits           Beat   Field
 =============  =====  ==================================================================
 
 In a one-beat packet both the first-beat fields and bit 95 are present. For a
-packet that is not RoCEv2 the QPN, generation, opcode and PSN fields are zero.
+packet that is not RoCEv2 the QPN, generation, opcode and PSN fields are zero,
+and the charged cells field gives its charge, for which no credit is returned.
 A packet without a trailer is F bytes long, where F is the frame length field
 of bits 18:5. A packet with a trailer is F + 4 bytes long.
 
@@ -214,7 +223,8 @@ CNP request
 =================  =====  =====  ============================================
 Signal             Dir    Width  Description
 =================  =====  =====  ============================================
-cnp_tdata          out    32     QPN in bits 23:0, ingress port in bits 25:24
+cnp_tdata          out    32     QPN in bits 23:0, ingress port in bits 25:24,
+                                 bits 31:26 zero
 cnp_tvalid         out    1      request valid
 cnp_tready         in     1      request accepted
 =================  =====  =====  ============================================
@@ -408,6 +418,9 @@ The parser reads the first two cells (128 bytes) of a frame.
 * The IP total length L is the IPv4 total length, or 40 plus the IPv6 payload
   length. The ECN field is the low two bits of the IPv4 TOS or of the IPv6
   traffic class.
+* A frame whose headers run past its last byte is classified from bytes that
+  this document does not define. It is delivered, changed at most by a CE mark,
+  or dropped, and is counted by the rule that then applies.
 
 The received priority of a RoCEv2 frame comes from the port's tables. With
 ``CFG.TRUST_DSCP`` clear it is ``PCP_MAP[pcp]``, where pcp is the PCP of the
@@ -508,15 +521,19 @@ The checks run in this order, and the first that fails decides.
    written for frames not yet decided, cells of dropped frames not yet
    returned to the free lists, and cells of failed frames as given under
    Release. The margin of 256 cells covers cells that can be written before
-   their decision.
+   their decision. The cells that an admitted frame writes beyond its charge (a
+   frame longer than its IP length, until it fails its length check) are
+   neither charged nor held before its verdict, and are held from the verdict
+   on, as given under Release.
 #. The carve check applies to a READ response (see READ response carve). When
    ``carve_port_used[p] + n <= CARVE[p]``, the frame is admitted to the carve
    and no later check applies. Otherwise the frame goes on to the next check
    and, while ``CARVE[p]`` is not zero, is counted in ``CARVE_MISS``.
 #. The QP credit limit applies to a RoCEv2 frame of a known QP whose limit is
    not zero. When ``qp_occupancy + n > limit``, a lossy frame is dropped
-   (reason ``QPLIMIT``). A lossless frame is admitted, marked CE if it is ECT,
-   and counted in ``QP_LIMIT_MARK`` whether ECT or not.
+   (reason ``QPLIMIT``). A lossless frame goes on to the pool check, and if that
+   admits it, it is marked CE if it is ECT and counted in ``QP_LIMIT_MARK``
+   whether ECT or not.
 #. The pool check. Let ``f = min(n, FLOOR - floor_used)`` (0 when the floor is
    full) and ``r = n - f``. Let ``free = max(SHARED_POOL - shared_total, 0)``
    and ``thr = free << ALPHA`` for ALPHA of 0 or more, or ``free >> -ALPHA``
@@ -532,9 +549,9 @@ The checks run in this order, and the first that fails decides.
      a lossless frame raises the same cause.
 
 An admitted frame adds n to ``charged_total`` and, when it is RoCEv2 of a known
-QP and not carved, to the QP occupancy, which saturates at 32,767. It is counted
-in ``ADMIT``. Every drop in checks 2, 3, 5 and 6 is counted in the drop counter
-of its accounting queue and reason.
+QP and not carved, to the QP occupancy (see QP context). It is counted in
+``ADMIT``. Every drop in checks 2, 3, 5 and 6 is counted in the drop counter of
+its accounting queue and reason.
 
 Release
 -------
@@ -627,8 +644,9 @@ first attempt have reached the host or are known to be lost.
 The cap counts held cells on top of charged ones (check 3). Held cells are
 cells written for frames not yet decided, cells of dropped frames not yet
 returned to the free lists and cells of failed frames not yet released. Their
-number never exceeds ``H = 2 * NUM_PORTS * ceil(MAX_FRAME / 64)`` with the
-largest ``MAX_FRAME`` of the ports (288 cells in KP1 and 1,152 cells in KP4 at
+number, with the cells that admitted frames write beyond their charges, never
+exceeds ``H = 2 * NUM_PORTS * ceil(MAX_FRAME / 64)`` with the largest
+``MAX_FRAME`` of the ports (288 cells in KP1 and 1,152 cells in KP4 at
 9,216 bytes). The promises of the carve and of the headroom sizing rule hold
 when ``SHARED_POOL`` plus every ``FLOOR``, ``HEADROOM`` and ``CARVE`` is at most
 ``16384 - 256 - H``.
@@ -752,10 +770,11 @@ For IPv6 the traffic class is rewritten and there is no checksum.
 An admitted RoCEv2 frame of a known QP that is marked, or that arrived with CE,
 requests a CNP when CNP_RECENT is clear or when
 ``(now - CNP_TIME) mod 8192 >= CNP_INTERVAL``, where now is ``TIME_US``. The
-request enters a four-entry FIFO toward ``cnp_t*``. It is counted in
-``CNP_REQ`` and sets CNP_TIME to now and CNP_RECENT. A request that finds the
-FIFO full is dropped, counted in ``CNP_DROP`` and leaves the entry unchanged. A
-background sweep clears CNP_RECENT in every entry whose interval has passed. It
+request enters a four-entry FIFO toward ``cnp_t*``, the request on
+``cnp_tdata`` included. It is counted in ``CNP_REQ`` and sets CNP_TIME to now
+and CNP_RECENT. A request that finds the FIFO full is dropped, counted in
+``CNP_DROP`` and leaves the entry unchanged. The FIFO counts as full in a cycle
+in which ``cnp_tready`` takes its head. A background sweep clears CNP_RECENT in every entry whose interval has passed. It
 takes one entry every 64 cycles and so visits every entry at least once every
 262,144 cycles, whatever the load. With ``TICK_DIV`` of 64 or more that is
 within 4,097 microseconds, so the 13-bit time never wraps into a false
@@ -764,16 +783,22 @@ suppression. Intervals above 4,095 microseconds are not supported.
 Buffer
 ======
 
-The buffer has eight banks of 2,048 cells. Each 64-bit lane of a cell carries
-SECDED. A single-bit error is corrected and counted in ``ECC_CORRECTED``. A
+The buffer has eight banks of 2,048 cells. Each 64-bit lane of a cell is
+stored with the eight check bits of a (72,64) Hsiao code, data in bits 63:0
+and check bits in 71:64. Check bit j is the exclusive OR of the data bits
+whose column has bit j set. Data bits 0 to 55 take the 56 bytes of weight three
+as columns, in increasing order, and data bits 56 to 63 take 0x1F rotated left
+by 0 to 7. A single-bit error is corrected and counted in ``ECC_CORRECTED``. A
 double-bit error is counted in ``ECC_UNCORRECTABLE``, raises its interrupt
 cause, and the packet is delivered with ``host_tuser`` bit 95 set on its last
-beat. Cells are allocated in the lowest awake bank that is not being read, so
-data packs into low banks. A bank with no stored cell can sleep. Bank 0 never
-sleeps. With ``CTRL.SLEEP_EN`` set, all other banks sleep once the buffer has
-held no cell for ``SLEEP_IDLE`` microseconds. While traffic is present the
-block keeps a spare awake bank with free cells and wakes banks ahead of need, so
-no frame is lost to wake time. ``STATUS`` shows which banks are awake and which
+beat. Cells are allocated in the lowest awake bank with a free cell that is
+not being read, and not in the bank whose links a rollback reads while another
+awake bank has a free cell, so data packs into low banks. A bank with no stored
+cell can sleep. Bank 0 never sleeps. With ``CTRL.SLEEP_EN`` set, all other
+banks sleep once the buffer has held no cell for ``SLEEP_IDLE`` microseconds.
+Clearing ``CTRL.SLEEP_EN`` wakes every bank. While traffic is present the block
+keeps a spare awake bank with free cells and wakes banks ahead of need, so no
+frame is lost to wake time. ``STATUS`` shows which banks are awake and which
 hold cells. After reset the buffer holds no cell, and with ``CTRL.SLEEP_EN`` at
 its reset value banks 2 to 7 are put to sleep in the first cycles, leaving
 bank 0 and the spare bank 1 awake until ``SLEEP_IDLE`` has passed.
@@ -1019,11 +1044,19 @@ Frames with at least one XOFF are counted in ``PFC_XOFF_FRAMES``, others in
 ``PFC_XON_FRAMES``.
 
 The storm watchdog is on when ``WATCHDOG_TIME`` is not zero. A queue that stays
-in XOFF for ``WATCHDOG_TIME`` microseconds with no cell read from it enters drop
-mode. It leaves XOFF (an XON is sent), its arrivals are dropped with reason
-``DROPMODE``, ``STORM`` is counted and its interrupt cause is raised. Drop mode
-ends when the queue's ``pfc_occupancy`` reaches zero. A carved cell read from
-the queue counts as a cell read for the watchdog.
+in XOFF for more than ``WATCHDOG_TIME`` ticks of ``TIME_US`` with no cell read
+from it enters drop mode. Counted from the later of the first cycle in XOFF and
+the cycle after the last cell read, drop mode begins no earlier than
+``WATCHDOG_TIME x TICK_DIV + 2`` cycles and no later than
+``(WATCHDOG_TIME + 1) x TICK_DIV + 1`` cycles, where a ``TICK_DIV`` of 0 counts
+as 1, while both keep their values. Queues of the block that trip in the same
+cycle enter drop mode one a cycle, lowest qid first. The queue leaves XOFF in
+the cycle drop mode begins, and the request for its XON frame is high in that
+cycle by the same rule. Entering drop mode
+counts ``STORM`` and raises its interrupt cause. In drop mode the queue's
+arrivals are dropped with reason ``DROPMODE``. Drop mode ends when the queue's
+``pfc_occupancy`` reaches zero. A carved cell read from the queue counts as a
+cell read for the watchdog.
 
 Headroom sizing
 ---------------
@@ -1253,6 +1286,10 @@ Offset   Name            Type  Reset     Fields
 0x078    CHARGED         RO    0         [14:0] charged cells
 0x07C    SHARED_USED     RO    0         [14:0] shared_total, cells charged to the shared pool
 =======  ==============  ====  ========  ======================================================
+
+In KP1, ``CTRL.PORT_EN`` bits 3:1 read and write and have no effect.
+``STATUS.Q_STOPPED`` always reads 0, because the block accepts a stop only
+with no register access open and accepts none while stopped.
 
 A QP command written while ``QP_CMD.BUSY`` is set is ignored. ``QP_DATA`` is
 updated by a read command when BUSY falls.
