@@ -403,3 +403,15 @@ $(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.SOURCES := rtl/
 $(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.PARAMS := NUM_PORTS=4 MAC_W=128))
 $(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.MODULE := test_top_$(test)_carve))
 $(foreach test,$(POWER_CARVE_TESTS),$(eval top_kp4_$(test)_carve.DEFINES := KP_CG_RTL_DIGEST=$(CG_DIGEST.rtl/kp4.f)))
+
+# a lossless queue with FLOOR and XON at their reset value of 0 paused and drained, on both builds, on Verilator
+# only because the partner model steps every cycle in Python
+TESTS += top_xon_floor_zero top_kp4_xon_floor_zero
+top_xon_floor_zero.TOP := kp_top
+top_xon_floor_zero.SOURCES := rtl/kp1.f
+top_xon_floor_zero.PARAMS := NUM_PORTS=1 MAC_W=512
+top_xon_floor_zero.MODULE := test_top_xon_floor_zero
+top_kp4_xon_floor_zero.TOP := kp_top
+top_kp4_xon_floor_zero.SOURCES := rtl/kp4.f
+top_kp4_xon_floor_zero.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_xon_floor_zero.MODULE := test_top_xon_floor_zero
