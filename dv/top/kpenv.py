@@ -20,6 +20,10 @@ from kpmodel import KpModel, Meta, QpEntry, packets, qp_data, regs, telem  # noq
 CLK_NS = 3
 # stages of the reset synchronizer in kp_top
 RESET_STAGES = 2
+# with the cycle in which rst_n rises as cycle 0, qacceptn rises at this edge after the rise (qreqn high), and the
+# register port accepts from this cycle
+RESET_ACCEPT_EDGE = 3
+FIRST_ACCESS_CYCLE = 4
 HOST_BYTES = 64
 RESP_OKAY = 0
 RESP_SLVERR = 2

@@ -415,3 +415,15 @@ top_kp4_xon_floor_zero.TOP := kp_top
 top_kp4_xon_floor_zero.SOURCES := rtl/kp4.f
 top_kp4_xon_floor_zero.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_xon_floor_zero.MODULE := test_top_xon_floor_zero
+
+# the Q-Channel through a reset in run and in an accepted stop, and the first register read after a reset, on both
+# builds
+TESTS += top_qchannel_reset top_kp4_qchannel_reset
+top_qchannel_reset.TOP := kp_top
+top_qchannel_reset.SOURCES := rtl/kp1.f
+top_qchannel_reset.PARAMS := NUM_PORTS=1 MAC_W=512
+top_qchannel_reset.MODULE := test_top_qchannel_reset
+top_kp4_qchannel_reset.TOP := kp_top
+top_kp4_qchannel_reset.SOURCES := rtl/kp4.f
+top_kp4_qchannel_reset.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_qchannel_reset.MODULE := test_top_qchannel_reset
