@@ -22,8 +22,8 @@ CLK_NS = 3
 RESET_STAGES = 2
 # with the cycle in which rst_n rises as cycle 0, qacceptn rises at this edge after the rise (qreqn high), and the
 # register port accepts from this cycle
-RESET_ACCEPT_EDGE = 3
-FIRST_ACCESS_CYCLE = 4
+RESET_ACCEPT_EDGE = 5
+FIRST_ACCESS_CYCLE = 5
 HOST_BYTES = 64
 RESP_OKAY = 0
 RESP_SLVERR = 2
