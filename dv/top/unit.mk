@@ -271,6 +271,21 @@ top_kp4_burst_over.SOURCES := rtl/kp4.f
 top_kp4_burst_over.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_burst_over.MODULE := test_top_kp4_burst_over
 
+# frames that fail their checks among passing ones at a beat every cycle on every port, each host packet matched to
+# its own frame and every other frame to a counter, on both builds, on Verilator only; each case runs as a part of
+# its own, so that an assertion that ends one run leaves the other cases their runs
+TESTS += top_fail_burst top_kp4_fail_burst
+top_fail_burst.TOP := kp_top
+top_fail_burst.SOURCES := rtl/kp1.f
+top_fail_burst.PARAMS := NUM_PORTS=1 MAC_W=512
+top_fail_burst.MODULE := test_top_fail_burst
+top_kp4_fail_burst.TOP := kp_top
+top_kp4_fail_burst.SOURCES := rtl/kp4.f
+top_kp4_fail_burst.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_fail_burst.MODULE := test_top_fail_burst
+top_fail_burst.PARTS := fcs_every_frame every_third_failing
+top_kp4_fail_burst.PARTS := fcs_every_frame every_third_failing
+
 # minimum-size RoCEv2 frames at line rate with PFC and other control frames among them, on both builds, on
 # Verilator only because the paced MAC driver and the tx_pause monitor step every cycle in Python
 TESTS += top_pfc_rx_rate top_kp4_pfc_rx_rate
