@@ -645,8 +645,9 @@ module kp_link (
 
   // write steering
   // the link writes of arriving cells fill the link write buffer of their bank,
-  // and a full buffer refuses rollback reads, so new cells avoid the bank the
-  // rollback reads while another awake bank has a free cell
+  // and a full buffer refuses rollback reads and splices, so new cells avoid
+  // the bank the rollback reads, and the bank of the list's tail while a chain
+  // waits for its splice, while another awake bank has a free cell
   // The flags are registered from the next state of the free lists, so that the
   // write bank choice starts from registers. The test for another awake bank
   // takes the banks awake in the cycle before the flags are used. At a wake or a
@@ -654,7 +655,14 @@ module kp_link (
   // not awake, because the buffer masks the flags with its own register of the
   // banks awake in their cycle.
   reg [BANKS-1:0] lk_fl_avail_q;
-  wire [BANKS-1:0] steer_free = fl_avail_next & ~rb_link_en;
+  reg [BANKS-1:0] splice_bank;
+  always @(*) begin
+    for (i = 0; i < BANKS; i = i + 1) begin
+      splice_bank[i] = !roll_empty && rb_busy && (rb_tail_bank == i[BANK_W-1:0]);
+    end
+  end
+
+  wire [BANKS-1:0] steer_free = fl_avail_next & ~rb_link_en & ~splice_bank;
   wire steer_other = |(steer_free & bf_bank_awake);
 
   always @(posedge clk or negedge rst_n) begin
