@@ -260,21 +260,24 @@ async def admits_by_pool_and_class(dut):
 
     async def body():
         queue_regs = {(prio, regs.Q_FLOOR): 400 for prio in floors}
-        # priority 3 is in XOFF from its first cell and never leaves, so it charges headroom
+        # priority 3 is in XOFF from its first cell, so it charges headroom, and a DRR quantum of 0 keeps its
+        # packets queued so that it does not leave
         queue_regs[(held, regs.Q_XOFF)] = 0
         await env.bring_up(qpns=(qpn,), queue_regs=queue_regs,
                            port_regs={regs.P_CFG: (0xE << 8) | (7 << 1), regs.P_HEADROOM: 1000})
+        await env.write(regs.DRR_QUANTUM + 4 * held, 0)
         for psn in range(120):
             for prio in floors + (shared, held):
                 await env.send(tagged(qpn, 64, psn, prio))
-        await env.wait_pending(0)
+        await env.wait_pending(120)
         stats = env.port_stats
         env.log.info("%d frames admitted by the model", stats["ADMIT"])
         if stats["ADMIT"] != 480 or not env.model.queues[env.qid(held)].xoff:
-            env.error(f"the model admits {stats['ADMIT']} of 480 frames")
+            env.error(f"the model admits {stats['ADMIT']} of 480 frames, or priority {held} is out of XOFF")
 
         # a priority that stops being lossless leaves XOFF
         await env.write(env.port_reg(regs.P_CFG), (0x6 << 8) | (7 << 1))
+        await env.write(regs.DRR_QUANTUM + 4 * held, 2048)
         await env.wait_pending(0)
         await env.send(tagged(qpn, 64, 500, held))
         await ClockCycles(dut.clk, 300)
