@@ -35,8 +35,18 @@ Input delay            max 600, min 50     Every input but ``clk`` is taken
                                            Until the clock tree exists, both
                                            refer to ``clk_io``, a virtual copy
                                            of ``clk``.
-Output delay           max 600, min 50     As for inputs, on every output,
-                                           against ``clk`` itself
+Output delay           max 600, min -50    Against ``clk`` itself. The minimum
+                                           gives the neighbour's register a
+                                           hold requirement of 50 ps with no
+                                           delay in front of it, so an output
+                                           must not change until 50 ps after
+                                           the edge, the budget of the inputs
+Input driver           an x2 buffer        Every input but ``clk`` is driven
+                                           by ``BUFx2_ASAP7_75t_R``, so that
+                                           the slew into the block is a
+                                           library cell's
+Output load            4 fF                About four buffer inputs and a
+                                           short wire into the neighbour
 Port delays in layout  the same values,    From the clock tree on, the layout
                        moved onto a        refers every port delay to the
                        register's clock    clock pin of the reset
