@@ -60,7 +60,7 @@ module kp_link (
   parameter ROWS = 2048;
   parameter PEND_DEPTH = 16;
   parameter DEC_DEPTH = 32;
-  parameter ROLL_DEPTH = 8;
+  parameter ROLL_DEPTH = 16;
 
   // verilator lint_off UNUSEDPARAM
   `include "kp_params.vh"
