@@ -377,14 +377,14 @@ class FailEnv(DrivenEnv):
 
 
 # input A: 124-byte RoCEv2 frames, every one with tuser set on its last beat
-async def run_all_fcs(dut, count=600):
+async def run_all_fcs(dut, count=600, length=124):
     env = FailEnv(dut, SEED)
 
     async def body():
         await env.bring_up_fail()
         for port in range(env.num_ports):
             for index in range(count):
-                frame = roce_frame(QPN, 124, (port << 16) | index)
+                frame = roce_frame(QPN, length, (port << 16) | index)
                 env.queue_frame(port, frame, kind="fcs", fcs_error=True)
         await env.finish_fail()
 
@@ -539,6 +539,13 @@ async def run_random(dut, cycles):
 async def fcs_every_frame(dut):
     """600 two-cell RoCEv2 frames on every port at a beat every cycle, each with an FCS error."""
     await run_all_fcs(dut)
+
+
+@cocotb.test()
+async def fcs_every_short_frame(dut):
+    """2,000 one-cell RoCEv2 frames on every port at a beat every cycle, each with an FCS error, so that a rolled-back
+    chain can complete in every cycle."""
+    await run_all_fcs(dut, 2000, 60)
 
 
 @cocotb.test()
