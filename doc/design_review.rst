@@ -997,3 +997,84 @@ that covers it.
        pools or the XOFF state.
      - pytest cases in ``dv/model/tests/test_lossless.py``;
        ``top_pfc_partner_carve`` and ``top_pfc_partner_kp4_carve``.
+
+Faults found at the ports and in the constraints
+================================================
+
+The block was later tested at its ports against the specification, and the
+constraints were read against the requirements. Each row gives the failing
+case, the change and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Frames failing their checks at a beat every cycle (KP1: 600 two-beat
+       frames with an FCS error; both builds: one-cell frames with every
+       third failing its FCS or ICRC). Header events took every cycle that
+       was not reserved, so rollbacks left the QP pipeline more slowly than
+       failing frames caused them. The uncharge queue filled, the link's
+       resolution, which must take a packet in every cycle at these rates,
+       stalled, and a port's pending-packet FIFO was written while full. A
+       record was lost, later packets carried another frame's metadata, a
+       failed frame was delivered and cells stayed held. In KP4 a chain
+       waiting for its splice stalled resolution as well.
+     - high
+     - While a rollback waits, rollbacks and header events take turns in
+       the QP pipeline, and the held-back header events are dropped as
+       overrun when the header queue is full. Rolled-back chains pass
+       through a 16-entry queue in front of the splice, new cells avoid the
+       bank of the rollback list's tail while a chain waits, the uncharge
+       queue holds 8 entries, and the admission's mark and decision queues
+       32 and 8. The specification's QP context states the turn rule.
+     - ``top_fail_burst`` and ``top_kp4_fail_burst`` (both inputs and a
+       seeded random mix), checker assertion ``a_resolve_never_waits``,
+       unit tests ``qpctx_kp1`` and ``qpctx_kp4``, planted faults m67 and
+       m68.
+   * - F2
+     - A lossless queue with ``FLOOR`` and ``XON`` at their reset value of 0
+       entered XOFF and never left it, because its occupancy could never be
+       below 0. XOFF refreshed for good and ``qactive`` stayed high.
+     - high
+     - A queue whose occupancy is zero counts as below its XON level. The
+       proof harness of ``kp_pfc`` and the model follow the rule.
+     - ``top_xon_floor_zero``, ``top_kp4_xon_floor_zero``, unit case
+       ``xon_with_zero_thresholds``, the ``kp_pfc`` proofs, planted fault
+       m69.
+   * - F3
+     - The Q-Channel drove ``qacceptn`` high in reset and left reset in run,
+       so a device reset while stopped reported run and then denied the
+       still-low ``qreqn``.
+     - medium
+     - The Q-Channel state resets to stopped and the ``qreqn`` synchronizer
+       to 0, so ``qacceptn`` and ``qdeny`` are low in reset. The register
+       port and the credit return accept from cycle 5 after ``rst_n`` rises.
+     - ``top_qchannel_reset``, ``top_kp4_qchannel_reset``, unit cases
+       ``q_channel_reset_run`` and ``q_channel_reset_stopped``, checker
+       assertion ``a_reset_stopped``, planted fault m70.
+   * - F4
+     - The checker assertion ``a_no_overflow`` stopped the simulation at a
+       cell queue overflow, which the specification handles, unless a
+       test-only define removed it.
+     - low
+     - The assertion is replaced by checks of the specified handling (room
+       of a first and a later cell, one overflow event a frame, the rest of
+       the frame discarded, the abort cell queued at the first free entry)
+       and a cover point, and the define is gone.
+     - ``top_kp4_burst_over`` (case ``roce_beyond_tolerance``),
+       ``top_kp4_rate_overload``, the ingress unit tests.
+   * - F5
+     - Every output had a minimum delay of +50 ps, which lets an output
+       change 50 ps before the neighbour's edge, so the outputs' hold check
+       was vacuous. No port had a driver or a load.
+     - medium
+     - Outputs have a minimum delay of -50 ps, a hold requirement of 50 ps
+       at the neighbour, inputs are driven by an x2 buffer and outputs drive
+       4 fF.
+     - ``make pnr-kp1`` and ``make pnr-kp4`` (Implementation, Layout).
