@@ -1029,7 +1029,9 @@ let A be the cycle in which the beat that completes the crossing frame's
 second cell (its only cell in a frame of one cell) is accepted, and M the
 cycle in which the merge takes that cell from the port's cell queue. The
 frame's header event follows in cycle M + 4 and waits at most four cycles in
-the header queue of the QP pipeline, so ``pfc_req`` is high by cycle M + 13.
+the header queue of the QP pipeline, or eight while rollbacks wait and take
+their turns (QP context), so ``pfc_req`` is high by cycle M + 13, or M + 17
+while rollbacks wait.
 In KP1, M is A + 4 (A + 3 for a frame of one cell). In KP4, M is at most
 A + 4c + 6, where c is the number of cells ahead of that cell in the cell queue
 when it is written, the frame's own first cell included. The wait therefore
@@ -1083,9 +1085,9 @@ stalled. For each lossless priority the allowance is
 * two maximum frames, ``2 * ceil(MAX_FRAME / 64)`` cells: one that the local
   MAC is sending when the PFC request is made, and one that the partner has
   started when its response delay ends;
-* the bytes on the wire during the M - A + 13 cycles that the block may take
+* the bytes on the wire during the M - A + 17 cycles that the block may take
   from the acceptance of the beat that completes the crossing frame's second
-  cell to its request (PFC generation), 17 cycles in KP1 and 4c + 19 in KP4
+  cell to its request (PFC generation), 21 cycles in KP1 and 4c + 23 in KP4
   with c at the largest that the port's traffic builds, the partner's response
   delay, the cable delay in both directions and the PFC frame itself (84 bytes
   with preamble and gap), taken at the worst packing of 85 wire bytes for each
