@@ -53,12 +53,10 @@ After reset the QP context memory is cleared, one entry per cycle, which takes
 ``mac_rx_tready`` is low on every port. QP commands issued before
 ``QP_INIT_DONE`` wait until the clear is finished.
 
-A reset leaves the Q-Channel stopped (see Power management). Cycles after
-reset are counted from the cycle in which ``rst_n`` rises, which is cycle 0,
-and a transfer is accepted in the cycle at whose end its valid and ready are
-both high. With ``qreqn`` high through the reset, ``qacceptn`` rises at the
-fifth rising edge of ``clk`` after ``rst_n`` rises, and the register port and
-the credit return accept transfers from cycle 5.
+A reset leaves the Q-Channel stopped (see Power management). With ``qreqn``
+high through the reset, ``qacceptn`` rises at the fifth rising edge of ``clk``
+after ``rst_n`` rises, and the register port and the credit return accept
+transfers from cycle 5.
 
 In the first cycles after reset the outputs are as follows, with ``qreqn``
 high through the reset.
