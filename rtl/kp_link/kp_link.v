@@ -402,12 +402,13 @@ module kp_link (
   wire rb_add = |(res_pop & res_back);
 
   // rolled-back chains wait here for their splice
-  // A splice can wait for the link write buffer of the list's tail bank, while
-  // packets complete at up to one a cycle, so resolution never waits for it.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // A splice can wait for the link write buffer of the list's tail bank,
+  // while packets complete at up to one a cycle, so resolution waits only for
+  // room in this queue.
+  // verilator lint_off UNUSEDSIGNAL
   wire roll_wr_ready;
   wire [$clog2(ROLL_DEPTH):0] roll_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
   wire roll_empty;
   wire roll_full;
   wire roll_valid;
@@ -644,10 +645,11 @@ module kp_link (
   endgenerate
 
   // write steering
-  // the link writes of arriving cells fill the link write buffer of their bank,
-  // and a full buffer refuses rollback reads and splices, so new cells avoid
-  // the bank the rollback reads, and the bank of the list's tail while a chain
-  // waits for its splice, while another awake bank has a free cell
+  // An arriving cell's link is written in the bank of the cell before it, and
+  // a full link write buffer refuses rollback reads and splices. New cells
+  // therefore avoid the bank the rollback reads and, while a chain waits for
+  // its splice, the bank of the list's tail, as long as another awake bank
+  // has a free cell.
   // The flags are registered from the next state of the free lists, so that the
   // write bank choice starts from registers. The test for another awake bank
   // takes the banks awake in the cycle before the flags are used. At a wake or a
@@ -708,7 +710,7 @@ module kp_link (
   // -1), with and without the decrement, and with and without the cells of a
   // rolled-back admitted packet, which are held again until freed. Those cells
   // are taken from each port's pending record, because the result pick follows
-  // the splice room of the rollback. Each sum is joined to its high bits ahead,
+  // the room of the rollback queue. Each sum is joined to its high bits ahead,
   // and the strobes only pick a whole count. The void of a packet that starts
   // in this cycle and the rollback free both follow the bank grants, so they
   // pick last rather than mask an addend.

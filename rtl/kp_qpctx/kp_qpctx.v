@@ -169,8 +169,7 @@ module kp_qpctx (
 
   // input arbiter
   // A waiting rollback takes turns with header events, so that rollbacks
-  // leave at least as fast as the admissions that cause them and the link
-  // never waits for room to queue one.
+  // leave at least as fast as the admissions that cause them.
   reg qc_unch_turn_q;
   wire qc_unch_turn = qc_unch_turn_q && lk_unch_valid;
   wire qc_grant_hdr = qc_open && !qc_reserved && qc_hdr_wait && !qc_unch_turn;
