@@ -21,7 +21,7 @@ module kp_csr_power_chk (
       qreqn, 2
   ));
 
-  // stopped throughout reset, as the channel leaves it
+  // qacceptn and qdeny low in every cycle of the reset
   a_reset_stopped :
   assert property (@(posedge clk) disable iff (kp_scan_pkg::scan_dirty) !rst_n |-> !qacceptn && !qdeny);
 

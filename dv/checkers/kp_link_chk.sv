@@ -379,7 +379,7 @@ module kp_link_chk #(
   a_unch_room :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) un_push_valid |-> un_push_ready);
 
-  // a chain leaves the rollback queue in order, whole
+  // a chain taken from the rollback queue has cells
   a_roll_take :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) roll_take |-> roll_take_cells != '0);
 
