@@ -438,8 +438,13 @@ class RateEnv(DrivenEnv):
             figures.get("ports"))
 
     def check_rate(self, figures):
-        if figures["delivered_gbps"] < figures["offered_gbps"]:
-            self.error(f"host took {figures['delivered_gbps']:.3f} Gb/s, offered {figures['offered_gbps']:.3f} Gb/s")
+        # The host window counts whole cycles from the first to the last beat and the wire window is exact, so
+        # the host keeps up when its window is at most one cycle longer.
+        window = figures["host_cycles"] - 1
+        delivered = figures["delivered_gbps"] * figures["host_cycles"] / window
+        if delivered < figures["offered_gbps"]:
+            self.error(f"host took {delivered:.3f} Gb/s over {window} cycles, offered {figures['offered_gbps']:.3f} "
+                       f"Gb/s")
 
 
 class HeldCredits:

@@ -397,6 +397,7 @@ class RandomTelem:
         self.writes_held = False
         self.ecc_due = False
         self.ecc_injected = 0
+        self.victim_outcome = None
         self.storm_due = True
         self.storms = 0
         env.received_listeners.append(self._received)
@@ -540,6 +541,15 @@ class RandomTelem:
         self.resets += 1
         self.ecc_due = True
 
+    def victim_pending(self):
+        """Whether a victim is chosen, waits for its error or is still on its way to the host."""
+        sources = self.sources
+        if sources.victim_queues or sources.victim is not None:
+            return True
+        outcome = self.victim_outcome
+        return outcome is not None and any(queued is outcome for queue in self.env.expected.values()
+                                           for queued in queue)
+
     def inject_error(self):
         """A double-bit error in a stored cell of the victim, which the host output has not read."""
         env = self.env
@@ -562,6 +572,7 @@ class RandomTelem:
         cell = pick + 2
         env.loose[id(outcome)] = (64 * cell + 8 * word, 64 * cell + 8 * word + 8)
         outcome.meta.ecc = True
+        self.victim_outcome = outcome
         env.model.global_stats["ECC_UNCORRECTABLE"] += 1
         env.model.int_status |= 1 << regs.INT_ECC_UNCORRECTABLE
         self.ecc_due = False
@@ -592,8 +603,10 @@ class RandomTelem:
             self.exact_queues = self.empty_queues()
             self.sources.lossless_clean = True
             if self.ecc_due:
+                # the victim's port keeps TELEM.EN set until the victim is delivered, so that it is stamped
                 self.sources.victim_queues = {queue for queue in self.exact_queues
-                                              if queue % 8 not in self.sources.lossless[queue // 8]}
+                                              if queue % 8 not in self.sources.lossless[queue // 8]
+                                              and env.model.telem_enabled(queue // 8)}
         await ClockCycles(clk, max(cycles - (env.edge_index() - start), 0))
 
         # every frame is decided before the host reads again
@@ -731,7 +744,7 @@ class RandomTelem:
         rng = self.rng
         while env.edge_index() < self.stop:
             await ClockCycles(self.dut.clk, rng.randint(*TELEM_PERIOD))
-            if self.writes_held:
+            if self.writes_held or self.victim_pending():
                 continue
             self.writing = True
             await env.telem_enable(rng.randrange(self.num_ports), 1 if rng.random() < 0.75 else 0)
