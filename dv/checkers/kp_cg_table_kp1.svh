@@ -2,7 +2,7 @@
 // Regenerate it with make cg-tables after every change of the RTL.
 // 475 gates, 57458 gated register bits, 5992 on the free-running clock
 
-localparam logic [63:0] CG_RTL_DIGEST = 64'h7b9c3b32c1f923f4;
+localparam logic [63:0] CG_RTL_DIGEST = 64'hd9b6a91585785c97;
 localparam int CG_GATES = 475;
 localparam longint CG_FREE_BITS = 5992;
 localparam longint CG_TOTAL_BITS = 63450;

@@ -2,7 +2,7 @@
 // Regenerate it with make cg-tables after every change of the RTL.
 // 1102 gates, 92476 gated register bits, 4968 on the free-running clock
 
-localparam logic [63:0] CG_RTL_DIGEST = 64'h7b9c3b32c1f923f4;
+localparam logic [63:0] CG_RTL_DIGEST = 64'hd9b6a91585785c97;
 localparam int CG_GATES = 1102;
 localparam longint CG_FREE_BITS = 4968;
 localparam longint CG_TOTAL_BITS = 97444;
