@@ -85,17 +85,18 @@ the asynchronous resets, whose tree is built in layout.
 Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                         (ps)      (ps)       WNS (ps)  TNS (ps)
 =====  =======  =========  ===========  ========  =========  ========  ========
-KP1    197,216  62,289     612,226      320       815        206       0
-KP4    317,208  96,243     649,667      145       842        240       0
+KP1    199,292  63,450     612,732      327       794        129       0
+KP4    318,331  97,444     650,146      141       737        40        0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
 Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL of
-commit 4efac49, the RTL that the layouts, the equivalence checks and the
-clock-gate tables were taken from. Each build has 168 ``fakeram7_2048x39``
+commit 728045a, the netlists that the layouts, the equivalence checks and the
+clock-gate tables were taken from. Later commits change RTL comments only, and
+a synthesis run on them gave the same netlists, byte for byte. Each build has 168 ``fakeram7_2048x39``
 macros and 66 (KP1) or 140 (KP4) ``fakeregfile_64x64`` macros, and these take
 most of the area. The admission pipeline built alone (``make
 synth-admission_kp1`` and ``make synth-admission_kp4``) meets the clock with
-431 ps and 246 ps by the estimate. Both builds meet the clock by every
+547 ps and 299 ps by the estimate. Both builds meet the clock by every
 figure, so ``make synth`` passes. Only the routed layout (Layout, Results)
 decides sign-off timing.
 
@@ -103,19 +104,18 @@ decides sign-off timing.
 Build  Figure      Slack    Worst path
                    (ps)
 =====  ==========  =======  ===========================================
-KP1    Estimate    320      the read request register,
-                            ``u_buf.u_rd.bf_rq_cell_q[12]``, to a link
+KP1    Estimate    327      the read request register,
+                            ``u_buf.u_rd.bf_rq_cell_q[13]``, to a link
                             memory's write buffer,
-                            ``u_link.g_bank[5].u_lram.buf_data_q[0][12]``
-KP1    Fan-out     206      the ECN queue minimum,
-                            ``u_admission.u_ecn.ec_q_min_s2[1]``, to
-                            ``u_admission.u_ecn.ec_q_base_s3[30]``
-KP4    Estimate    145      the scheduler's last-valid flag,
-                            ``u_sched.u_arb.sc_last_valid_q``, to a
-                            descriptor bank's forward register,
-                            ``u_link.u_queue.g_bank[5].u_dram.fwd_kept_q``
-KP4    Fan-out     240      ``u_admission.u_ecn.ec_q_min_s2[1]`` to
-                            ``u_admission.u_ecn.ec_q_base_s3[30]``
+                            ``u_link.g_bank[7].u_lram.buf_data_q[2][6]``
+KP1    Fan-out     129      a QP pipeline index,
+                            ``u_admission.u_qpctx.qc_idx_s2[4]``, to the
+                            shared-pool total,
+                            ``u_admission.u_admit.u_decide.ad_shared_total[14]``
+KP4    Estimate    141      ``u_buf.u_rd.bf_rq_cell_q[12]`` to
+                            ``u_link.g_bank[2].u_lram.buf_row_q[3][6]``
+KP4    Fan-out     40       ``u_admission.u_qpctx.qc_idx_s3[1]`` to
+                            ``u_admission.u_admit.u_decide.ad_shared_total[14]``
 =====  ==========  =======  ===========================================
 
 By the fan-out figure the worst slack of each unit is as follows
@@ -125,21 +125,21 @@ telemetry is ``u_sched.u_depth`` and counts under ``u_sched``.
 ==============  ==========  ==========
 Unit            KP1 (ps)    KP4 (ps)
 ==============  ==========  ==========
-u_admission     206         240
-u_link          342         421
-u_csr_pm        788         363
-u_icrc          745         590
-u_pfc           1,107       603
-u_ingress       837         656
-u_sched         810         800
-u_parser        1,078       967
-u_buf           1,256       1,290
-u_pfc_rx        1,528       1,553
-ports           1,986       1,899
+u_admission     129         40
+u_link          301         46
+u_csr_pm        782         596
+u_icrc          957         582
+u_pfc           1,336       764
+u_ingress       900         818
+u_sched         838         752
+u_parser        1,085       801
+u_buf           1,331       1,305
+u_pfc_rx        1,553       1,525
+ports           1,962       1,877
 ==============  ==========  ==========
 
 The room flag of bank 7's free list, which set the verdict of ``make synth``
-before the write bank choice was registered, has 665 ps (KP1) and 765 ps (KP4)
+before the write bank choice was registered, has 587 ps (KP1) and 741 ps (KP4)
 by the fan-out figure. On the RTL with the registered choice, the carve check
 then set it: the carve hit measured 46 ps short in KP1 until the carve room was
 registered (Timing structure, Carve check). Paths within about 200 ps of the
@@ -160,17 +160,17 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_admission    0 of 9,313       206       0 of 14,400      240
-u_link         0 of 18,611      342       0 of 36,290      421
-u_pfc          0 of 461         1,107     0 of 1,834       603
-u_icrc         0 of 2,714       745       0 of 3,933       590
-u_ingress      0 of 3,970       837       0 of 11,259      656
-u_csr_pm       0 of 13,001      788       0 of 34,678      363
-u_parser       0 of 1,263       1,078     0 of 2,028       967
-u_sched        0 of 12,523      810       0 of 12,599      800
-u_buf          0 of 22,504      1,256     0 of 22,550      1,290
-u_pfc_rx       0 of 648         1,528     0 of 2,592       1,553
-Output ports   0 of 939         1,986     0 of 1,319       1,899
+u_admission    0 of 9,763       129       0 of 14,890      40
+u_link         0 of 19,388      301       0 of 37,067      46
+u_pfc          0 of 461         1,336     0 of 1,834       764
+u_icrc         0 of 2,714       957       0 of 3,933       582
+u_ingress      0 of 3,970       900       0 of 11,259      818
+u_csr_pm       0 of 13,000      782       0 of 34,677      596
+u_parser       0 of 1,263       1,085     0 of 2,028       801
+u_sched        0 of 12,524      838       0 of 12,600      752
+u_buf          0 of 22,504      1,331     0 of 22,550      1,305
+u_pfc_rx       0 of 648         1,553     0 of 2,592       1,525
+Output ports   0 of 939         1,962     0 of 1,319       1,877
 =============  ===============  ========  ===============  ========
 
 No endpoint fails by this figure in either build. The ten worst paths of each
@@ -556,13 +556,13 @@ the clock-enable monitor of the testbench reads, one file a build
 =====  =====  ===========  ===================  ==========
 Build  Gates  Gated bits   Free-running bits    Free share
 =====  =====  ===========  ===================  ==========
-KP1    434    56,298       5,991                9.6%
-KP4    1,061  91,276       4,967                5.2%
+KP1    475    57,458       5,992                9.4%
+KP4    1,102  92,476       4,968                5.1%
 =====  =====  ===========  ===================  ==========
 
 The figures were read by ``dv/checkers/cg_table.py``, the script of ``make
 cg-tables``, from the netlists of ``make synth-kp1`` and ``make synth-kp4`` on
-the RTL of commit 4efac49. The control frame decoder holds the class-enable
+the RTL of main, whose netlists are those of commit 728045a. The control frame decoder holds the class-enable
 byte and the eight pause times of each port behind gates that open only on
 the beat that carries them, the pause timers and the stuck watch of each port
 sit behind two gates that open while a timer runs, a frame arrives or a watch
@@ -651,19 +651,19 @@ build is taken whole in one run.
 ==========  ==========  =========  ==============================
 Netlist     Result      Wall time  Target
 ==========  ==========  =========  ==============================
-KP1         equivalent  469 s      ``make equiv-kp1``
-KP4         equivalent  754 s      ``make equiv-kp4``
-KP1 routed  equivalent  583 s      ``make equiv-routed-kp1``
-KP4 routed  equivalent  341 s      ``make equiv-routed-kp4``
+KP1         equivalent  119 s      ``make equiv-kp1``
+KP4         equivalent  227 s      ``make equiv-kp4``
+KP1 routed  equivalent  110 s      ``make equiv-routed-kp1``
+KP4 routed  equivalent  225 s      ``make equiv-routed-kp4``
 ==========  ==========  =========  ==============================
 
 Every run ended with exit 0. The routed rows take the final netlist of the
 layout (``6_final.v``), with its clock tree, hold buffers and resized cells,
 against the same reference and stages, and the layout started from the very
-netlist of the row above it. Every row took the RTL of commit 4efac49. The macros compared at their
-pins number 234 in KP1 and 308 in KP4. The wall times were measured on
-an 8-core machine that the layouts, the tests and the gate-level runs kept
-loaded. With the control rule on, three KP1 runs of an
+netlist of the row above it. Every row took the RTL of commit 728045a. The
+macros compared at their pins number 234 in KP1 and 308 in KP4. The wall times
+were measured on an 8-core machine that the layouts, the tests and the
+gate-level runs kept loaded. With the control rule on, three KP1 runs of an
 earlier release had ended with no answer after 17 to 31 minutes.
 
 Gate-level simulation
@@ -692,11 +692,11 @@ frame on every port, after which the host drains every queue.
 =====  ==========================================  ==========  ==================
 Build  Result                                      Wall time   Target
 =====  ==========================================  ==========  ==================
-KP1    passed: 19 packets as the model, the ICRC   656 s       ``make gls-kp1``
+KP1    passed: 19 packets as the model, the ICRC   127 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
        and one XON frame, 19 packets stamped,
        CARVE_ADMIT 3 and CARVE_MISS 1
-KP4    passed: 73 packets as the model, the ICRC   1,332 s     ``make gls-kp4``
+KP4    passed: 73 packets as the model, the ICRC   250 s       ``make gls-kp4``
        drop of each port, 13 marks and 4 CNP
        requests, one XOFF and one XON frame on
        each port, 19 and 18 packets stamped on
@@ -704,9 +704,9 @@ KP4    passed: 73 packets as the model, the ICRC   1,332 s     ``make gls-kp4``
        CARVE_MISS 1 and 2 on ports 1 and 3
 =====  ==========================================  ==========  ==================
 
-Both netlists were synthesized from the RTL of commit 4efac49, and the wall
-times are those of an 8-core machine that a CI run and both layouts kept
-loaded. The test turns the telemetry trailer on for the even ports and checks
+Both netlists were synthesized from the RTL of commit 728045a, and the wall
+times are those of an 8-core machine that ``make test`` and the equivalence
+checks kept loaded. The test turns the telemetry trailer on for the even ports and checks
 that exactly their packets are stamped, carves READ responses on port 0 of
 KP1 and ports 1 and 3 of KP4, and sends eight control frames a port among the
 data frames (pause reception). The same
@@ -718,7 +718,7 @@ below).
 =====  ==========================================  ==========  =========================
 Build  Result on the routed netlist                Wall time   Target
 =====  ==========================================  ==========  =========================
-KP1    passed: 19 packets as the model, the ICRC   907 s       ``make gls-routed-kp1``
+KP1    passed: 19 packets as the model, the ICRC   289 s       ``make gls-routed-kp1``
        drop, 4 marks, one XOFF and one XON frame,
        19 packets stamped, the carve counts as
        above
@@ -786,24 +786,23 @@ Output                Kind
 ``tx_pause``          transmit pause level, eight bits a port
 ====================  =============================================
 
-Each run samples the 18 outputs in 8,102 cycles after reset.
+Each run samples the 18 outputs in 8,104 cycles after reset.
 
 =====================  ==========================================  ===========================
 Run                    Result                                      Target
 =====================  ==========================================  ===========================
-KP1 netlist from X     passed in 168 s                             ``make xstart-netlist-kp1``
-KP4 netlist from X     passed in 260 s                             ``make xstart-netlist-kp4``
-KP1 RTL from X         passed in 5 s                               ``make xstart-rtl-x-kp1``
-KP4 RTL from X         passed in 12 s                              ``make xstart-rtl-x-kp4``
-KP1 RTL, random        passed in 5 s                               ``make xstart-rtl-kp1``
+KP1 netlist from X     passed in 127 s                             ``make xstart-netlist-kp1``
+KP4 netlist from X     passed in 134 s                             ``make xstart-netlist-kp4``
+KP1 RTL from X         passed in 4 s                               ``make xstart-rtl-x-kp1``
+KP4 RTL from X         passed in 5 s                               ``make xstart-rtl-x-kp4``
+KP1 RTL, random        passed in 4 s                               ``make xstart-rtl-kp1``
 two-state start
-KP4 RTL, random        passed in 11 s                              ``make xstart-rtl-kp4``
+KP4 RTL, random        passed in 4 s                               ``make xstart-rtl-kp4``
 two-state start
 =====================  ==========================================  ===========================
 
-Every run took the RTL with the bank access stage and queue-depth telemetry
-(commit f630e8a), the netlist runs through the netlists above, with
-``tx_pause`` among the outputs watched.
+Every run took the RTL of commit 728045a, the netlist runs through the
+netlists above, with ``tx_pause`` among the outputs watched.
 
 Before the fixes both netlists and both RTL builds from X left ``host_tlast``
 unknown until the first packet left, because the last bit of the host output
@@ -884,6 +883,18 @@ that the launch and capture edges at the ports carry its propagated latency at
 each corner. The skew between a neighbour's register and this one is taken as
 zero: the spread of the block's own leaves (about 290 ps at the slow corner in
 KP4) is not added to the port delays.
+
+An output's minimum delay is -50 ps, so its hold check asks that the output
+change no earlier than 50 ps after that register's edge, and an output
+register on an early leaf of the tree is held back by the hold repair. A
+timing query of the routed designs outside the repository (the flow's final
+database, SDC and SPEF, with propagated clocks) gave the worst hold slack of
+the paths to outputs as 187.47 ps (KP1) and 121.05 ps (KP4) at the slow
+corner and 60.39 ps and 69.90 ps at the fast corner, and that of the paths
+from inputs as 26.63 ps and 81.06 ps slow, 44.40 ps and 62.02 ps fast. The
+required times include the reference register's latency, so these checks
+are not vacuous. Every input is driven by ``BUFx2_ASAP7_75t_R`` and every
+output drives 4 fF in every stage of the flow.
 
 After detailed routing, ``syn/pnr_route_repair.tcl`` extracts the routed
 wires with the platform's rules, repairs setup and then hold on the extracted
@@ -1011,29 +1022,29 @@ Results
 -------
 
 Both builds were laid out whole with ``make pnr-kp1`` and ``make pnr-kp4``
-from the netlists of the synthesis table above (commit 4efac49), with
-``NUM_CORES`` at 3, both at once on an 8-core machine that a CI run and the
-equivalence checks also used. The figures come from ``syn/pnr_check.py`` over
-the flow's final reports, with propagated clocks and extracted parasitics.
+from the netlists of the synthesis table above (RTL of commit 728045a), with
+``NUM_CORES`` at 3, both at once on an 8-core machine that also ran the
+equivalence checks and ``make test``. The figures come from
+``syn/pnr_check.py`` over the flow's final reports, with propagated clocks and
+extracted parasitics, and with the output minimum delay of -50 ps, the input
+driver and the output load of the constraints.
 
 ==========================  ====================  ====================
 Figure                      KP1                   KP4
 ==========================  ====================  ====================
-Standard cells, macros      284,132, 234          486,622, 308
-Die (um)                    1,115.8 square        1,149.3 square
-Signal nets left unrouted   0 of 305,581          0 of 524,030
+Standard cells, macros      287,977, 234          492,301, 308
+Die (um)                    1,116.3 square        1,149.8 square
+Signal nets left unrouted   0 of 309,455          0 of 529,584
 Router DRC violations       0                     0
-Setup WNS, slow corner      446.49 ps             411.96 ps
-Hold WNS, slow corner       45.50 ps              31.85 ps
-Setup WNS, fast corner      1,556.72 ps           1,407.66 ps
-Hold WNS, fast corner       25.45 ps              25.82 ps
-Worst setup path, slow      the reset             a data bank macro's
-corner                      synchronizer's last   read to the read
-                            stage to a            check's syndrome
-                            descriptor bank's     register, in
-                            forward register in   ``u_buf.u_out``
-                            ``u_link``
-                            (recovery)
+Setup WNS, slow corner      662.93 ps             395.77 ps
+Hold WNS, slow corner       26.63 ps              33.91 ps
+Setup WNS, fast corner      1,589.48 ps           1,481.51 ps
+Hold WNS, fast corner       24.55 ps              18.86 ps
+Worst setup path, slow      a QP pipeline index   a register read
+corner                      to the shared-pool    address to the read
+                            total in              data register of the
+                            ``u_admission``       register block
+                                                  (``u_csr_pm``)
 Worst hold path, fast       a QP pipeline stage   a cell of a port's
 corner                      register to the       accumulator to its
                             next, in the QP       cell queue macro, in
@@ -1044,16 +1055,24 @@ Unconstrained endpoints     none but the first    none but the first
                             register of the       register of the
                             ``qreqn``             ``qreqn``
                             synchronizer          synchronizer
-Wall time of the flow       41 min                76 min
+Wall time of the flow       13 min                18 min
 Verdict                     passes                passes
 ==========================  ====================  ====================
 
 Both layouts pass at their first attempt: every net routed, no router DRC
 violation, and no negative setup or hold slack at either corner, with
-recovery and removal timed. The write bank choice and the carve check are not among the worst
-paths of either layout. The worst path of each unit is given for synthesis
-only (Units); the layouts report the worst path of the whole design at each
-corner. Each build holds 234 (KP1) or 308 (KP4) macros, as in release 1.2.
+recovery and removal timed. Each build holds 234 (KP1) or 308 (KP4) macros,
+as before.
+
+Layouts of the carving RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The layouts of the RTL with the registered write bank choice, the carve room
+and the DRR quantum rule (commit 4efac49), with an output minimum delay of
++50 ps and no port driver or load, passed at their first attempt with KP1
+setup 446.49 ps and hold 45.50 ps at the slow corner (1,556.72 ps and
+25.45 ps fast) and KP4 setup 411.96 ps and hold 31.85 ps (1,407.66 ps and
+25.82 ps fast), in 41 and 76 minutes.
 
 Carving layouts
 ^^^^^^^^^^^^^^^
