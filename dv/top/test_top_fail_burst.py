@@ -511,16 +511,16 @@ def random_plan(rng, port, schedule, whole_cells, beat_bytes):
     return plan
 
 
-async def run_random(dut, cycles):
-    env = FailEnv(dut, SEED + 2)
-    schedule = random_schedule(random.Random(SEED + 2), cycles)
+async def run_random(dut, cycles, seed=SEED):
+    env = FailEnv(dut, seed + 2)
+    schedule = random_schedule(random.Random(seed + 2), cycles)
     # KP4 takes lengths of whole cells only, whose bursts its cell queues take without a limit
     whole_cells = env.num_ports > 1
 
     async def body():
         await env.bring_up_fail(limited=True)
         for port in range(env.num_ports):
-            rng = random.Random(SEED * 16 + port)
+            rng = random.Random(seed * 16 + port)
             for frame, kind, fcs_error, limited in random_plan(rng, port, schedule, whole_cells,
                                                                env.driver.beat_bytes):
                 env.queue_frame(port, frame, kind=kind, fcs_error=fcs_error, limited=limited)
@@ -558,3 +558,10 @@ async def every_third_failing(dut):
 async def random_failing_mix(dut):
     """Seeded mix of lengths, tags, failing, non-RoCE and QP-limited frames on every port at a beat every cycle."""
     await run_random(dut, 40000)
+
+
+@cocotb.test()
+async def random_failing_mix_seed_23(dut):
+    """The same mix at a second seed, at which new cells that do not avoid the bank of the rollback list's tail keep
+    a chain from its splice until the rollback queue fills."""
+    await run_random(dut, 40000, 23)

@@ -283,8 +283,8 @@ top_kp4_fail_burst.TOP := kp_top
 top_kp4_fail_burst.SOURCES := rtl/kp4.f
 top_kp4_fail_burst.PARAMS := NUM_PORTS=4 MAC_W=128
 top_kp4_fail_burst.MODULE := test_top_fail_burst
-top_fail_burst.PARTS := fcs_every_frame fcs_every_short_frame every_third_failing
-top_kp4_fail_burst.PARTS := fcs_every_frame fcs_every_short_frame every_third_failing
+top_fail_burst.PARTS := fcs_every_frame fcs_every_short_frame every_third_failing random_failing_mix
+top_kp4_fail_burst.PARTS := fcs_every_frame fcs_every_short_frame every_third_failing random_failing_mix
 
 # minimum-size RoCEv2 frames at line rate with PFC and other control frames among them, on both builds, on
 # Verilator only because the paced MAC driver and the tx_pause monitor step every cycle in Python
