@@ -269,7 +269,9 @@ faults were found and fixed, except where the last column says otherwise.
        request is formed, so minimum frames at line rate with a small
        ``MAX_FRAME`` overflowed headroom sized by the rule.
      - high
-     - The rule counts the 20 cycles from the crossing to the request.
+     - The rule counts the cycles from the MAC beat that completes the
+       crossing frame's second cell to the request (Interface specification,
+       PFC generation).
      - Top-level test ``top_pfc_corners`` (``headroom_minimum_frames_kp1``).
    * - D-7
      - Dequeues run up to two frames ahead of the frame being read, which the
