@@ -1321,24 +1321,24 @@ as it is on main.
 Unit              Lines         Share    Branches      Share
 ================  ============  =======  ============  =======
 ``kp_admission``  14 of 14      100.0 %  4 of 4        100.0 %
-``kp_admit``      334 of 334    100.0 %  114 of 114    100.0 %
-``kp_buf``        145 of 145    100.0 %  56 of 56      100.0 %
-``kp_csr_pm``     472 of 472    100.0 %  232 of 232    100.0 %
+``kp_admit``      334 of 334    100.0 %  112 of 112    100.0 %
+``kp_buf``        153 of 153    100.0 %  58 of 58      100.0 %
+``kp_csr_pm``     467 of 467    100.0 %  230 of 230    100.0 %
 ``kp_ecn``        93 of 93      100.0 %  24 of 24      100.0 %
 ``kp_icrc``       346 of 346    100.0 %  127 of 127    100.0 %
 ``kp_ingress``    196 of 196    100.0 %  78 of 78      100.0 %
-``kp_link``       457 of 457    100.0 %  200 of 200    100.0 %
+``kp_link``       463 of 463    100.0 %  200 of 200    100.0 %
 ``kp_parser``     123 of 123    100.0 %  78 of 78      100.0 %
 ``kp_pfc``        89 of 89      100.0 %  28 of 28      100.0 %
 ``kp_pfc_rx``     50 of 50      100.0 %  14 of 14      100.0 %
-``kp_qpctx``      186 of 186    100.0 %  75 of 75      100.0 %
-``kp_sched``      258 of 258    100.0 %  76 of 76      100.0 %
+``kp_qpctx``      191 of 191    100.0 %  77 of 77      100.0 %
+``kp_sched``      259 of 259    100.0 %  76 of 76      100.0 %
 ``lib``           104 of 104    100.0 %  48 of 48      100.0 %
-whole             2867 of 2867  100.0 %  1154 of 1154  100.0 %
+whole             2882 of 2882  100.0 %  1154 of 1154  100.0 %
 ================  ============  =======  ============  =======
 
-All 226 cover points reached their minimum, in the clean-clone run of
-commit 8f9caac, with the carve's (the carve check's hit and miss, carved and
+All 227 cover points reached their minimum, in the clean-clone run of
+commit 586d06a, the cell queue overflow bin among them, with the carve's (the carve check's hit and miss, carved and
 ordinary decisions back to back in both orders and two carved decisions in
 back-to-back cycles, carved releases by kind) among them. The carved surplus
 has no top-level bin: a carved packet is a RoCEv2 frame charged from its IP
