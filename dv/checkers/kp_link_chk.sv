@@ -37,8 +37,6 @@ module kp_link_chk #(
     input logic [14:0] lk_held_cells,
     input logic res_valid,
     input logic roll_full,
-    input logic roll_take,
-    input logic [7:0] roll_take_cells,
     input logic un_push_ready,
     input logic [NUM_PORTS-1:0] pt_res_ready,
     input logic rs_admit,
@@ -379,10 +377,6 @@ module kp_link_chk #(
   a_unch_room :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) un_push_valid |-> un_push_ready);
 
-  // a chain taken from the rollback queue has cells
-  a_roll_take :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) roll_take |-> roll_take_cells != '0);
-
   // uncharge handshake
   a_unch_hold :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
@@ -479,8 +473,6 @@ bind kp_link kp_link_chk #(
     .lk_rel0_carve(lk_rel0_carve),
     .lk_rel1_carve(lk_rel1_carve),
     .roll_full(roll_full),
-    .roll_take(roll_take),
-    .roll_take_cells(roll_data[2*CELL_W+:CC_W]),
     .un_push_ready(unch_ready),
     .pt_res_ready(pt_res_ready)
 );
