@@ -784,9 +784,10 @@ requests a CNP when CNP_RECENT is clear or when
 request enters a four-entry FIFO toward ``cnp_t*``, the request on
 ``cnp_tdata`` included. It is counted in ``CNP_REQ`` and sets CNP_TIME to now
 and CNP_RECENT. A request that finds the FIFO full is dropped, counted in
-``CNP_DROP`` and leaves the entry unchanged. The FIFO counts as full in a cycle
-in which ``cnp_tready`` takes its head. A background sweep clears CNP_RECENT in every entry whose interval has passed. It
-takes one entry every 64 cycles and so visits every entry at least once every
+``CNP_DROP`` and leaves the entry unchanged. A full FIFO stays full in the
+cycle in which ``cnp_tready`` takes its head. A background sweep clears
+CNP_RECENT in every entry whose interval has passed. It takes one entry every
+64 cycles and so visits every entry at least once every
 262,144 cycles, whatever the load. With ``TICK_DIV`` of 64 or more that is
 within 4,097 microseconds, so the 13-bit time never wraps into a false
 suppression. Intervals above 4,095 microseconds are not supported.
