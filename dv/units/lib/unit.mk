@@ -58,6 +58,12 @@ lib_ram_1r1w_256x64.SOURCES := $(LIB_SOURCES)
 lib_ram_1r1w_256x64.MODULE := test_ram_1r1w
 lib_ram_1r1w_256x64.PARAMS := DEPTH=256 WIDTH=64
 
+TESTS += lib_ram_lanes_32x4x16
+lib_ram_lanes_32x4x16.TOP := kp_ram_lanes
+lib_ram_lanes_32x4x16.SOURCES := $(LIB_SOURCES)
+lib_ram_lanes_32x4x16.MODULE := test_ram_lanes
+lib_ram_lanes_32x4x16.PARAMS := DEPTH=32 LANES=4 LANE_W=16
+
 TESTS += lib_clock_gate lib_reset_sync
 lib_clock_gate.TOP := kp_clock_gate
 lib_clock_gate.SOURCES := $(LIB_SOURCES)
@@ -97,3 +103,27 @@ lib_ram_1r1w_macro_wide.SOURCES := $(LIB_SOURCES) $(MACRO_MODELS)
 lib_ram_1r1w_macro_wide.MODULE := test_ram_1r1w
 lib_ram_1r1w_macro_wide.PARAMS := DEPTH=200 WIDTH=100
 lib_ram_1r1w_macro_wide.DEFINES := SYNTHESIS
+
+# synthesis mapping of the lane wrapper: its flops, its tiles at the depths in
+# use and a tile with padding columns
+TESTS += lib_ram_lanes_flop lib_ram_lanes_macro lib_ram_lanes_macro_1024 lib_ram_lanes_macro_padded
+lib_ram_lanes_flop.TOP := kp_ram_lanes
+lib_ram_lanes_flop.SOURCES := $(LIB_SOURCES) $(MACRO_MODELS)
+lib_ram_lanes_flop.MODULE := test_ram_lanes
+lib_ram_lanes_flop.PARAMS := DEPTH=32 LANES=4 LANE_W=16
+lib_ram_lanes_flop.DEFINES := SYNTHESIS
+lib_ram_lanes_macro.TOP := kp_ram_lanes
+lib_ram_lanes_macro.SOURCES := $(LIB_SOURCES) $(MACRO_MODELS)
+lib_ram_lanes_macro.MODULE := test_ram_lanes
+lib_ram_lanes_macro.PARAMS := DEPTH=256 LANES=4 LANE_W=16
+lib_ram_lanes_macro.DEFINES := SYNTHESIS
+lib_ram_lanes_macro_1024.TOP := kp_ram_lanes
+lib_ram_lanes_macro_1024.SOURCES := $(LIB_SOURCES) $(MACRO_MODELS)
+lib_ram_lanes_macro_1024.MODULE := test_ram_lanes
+lib_ram_lanes_macro_1024.PARAMS := DEPTH=1024 LANES=4 LANE_W=16
+lib_ram_lanes_macro_1024.DEFINES := SYNTHESIS
+lib_ram_lanes_macro_padded.TOP := kp_ram_lanes
+lib_ram_lanes_macro_padded.SOURCES := $(LIB_SOURCES) $(MACRO_MODELS)
+lib_ram_lanes_macro_padded.MODULE := test_ram_lanes
+lib_ram_lanes_macro_padded.PARAMS := DEPTH=128 LANES=3 LANE_W=20
+lib_ram_lanes_macro_padded.DEFINES := SYNTHESIS
