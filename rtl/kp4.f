@@ -6,6 +6,7 @@ rtl/lib/kp_reset_sync.v
 rtl/lib/kp_sync.v
 rtl/lib/kp_ram_sp.v
 rtl/lib/kp_ram_1r1w.v
+rtl/lib/kp_ram_lanes.v
 rtl/lib/kp_entry_store.v
 rtl/lib/kp_fifo.v
 rtl/lib/kp_skid.v

@@ -36,14 +36,14 @@ module kp_link_chk #(
     input logic [14:0] lk_used_cells,
     input logic [14:0] lk_held_cells,
     input logic res_valid,
-    input logic roll_full,
     input logic un_push_ready,
     input logic [NUM_PORTS-1:0] pt_res_ready,
     input logic rs_admit,
     input logic rs_vd_good,
     input logic rs_failed,
     input logic [7:0] rs_cells,
-    input logic rb_add,
+    input logic rb_job_valid,
+    input logic rb_job_back,
     input logic [NUM_PORTS-1:0] pt_held_inc,
     input logic [NUM_PORTS*8-1:0] pt_held_dec,
     input logic [NUM_PORTS-1:0] pt_held_void,
@@ -148,11 +148,17 @@ module kp_link_chk #(
   a_held_in_used :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) lk_held_cells <= lk_used_cells);
 
-  // rollback of the picked packet, from its record
+  // every picked packet that wrote cells goes to the rollback unit, marked
+  // for rollback unless it commits
   wire roll_expected = res_valid && !(rs_admit && rs_vd_good && !rs_failed) && rs_cells != 8'd0;
 
-  a_roll_add :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) rb_add == roll_expected);
+  a_job_add :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      rb_job_valid == (res_valid && rs_cells != 8'd0));
+
+  a_job_back :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      rb_job_valid |-> rb_job_back == roll_expected);
 
   // held count, counted here from the strobes
   // A rolled-back admitted packet is held again until the rollback frees
@@ -366,13 +372,10 @@ module kp_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
       res_valid && rs_carve |-> !un_push_valid);
 
-  // resolution never waits for room in the rollback or uncharge queue, so a
-  // packet is resolved in every cycle in which a port has one ready
+  // resolution never waits for the rollback or for room in the uncharge
+  // queue, so a packet is resolved in every cycle in which a port has one ready
   a_resolve_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) (|pt_res_ready) |-> res_valid);
-
-  a_roll_room :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) rb_add |-> !roll_full);
 
   a_unch_room :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) un_push_valid |-> un_push_ready);
@@ -426,7 +429,8 @@ bind kp_link kp_link_chk #(
     .rs_vd_good(rs_vd_good),
     .rs_failed(rs_failed),
     .rs_cells(rs_cells),
-    .rb_add(rb_add),
+    .rb_job_valid(u_roll.rb_job_valid),
+    .rb_job_back(u_roll.rb_job_back),
     .pt_held_inc(pt_held_inc),
     .pt_held_dec(pt_held_dec),
     .pt_held_void(pt_held_void),
@@ -472,7 +476,6 @@ bind kp_link kp_link_chk #(
     .lk_rd_rl(lk_rd_rl),
     .lk_rel0_carve(lk_rel0_carve),
     .lk_rel1_carve(lk_rel1_carve),
-    .roll_full(roll_full),
     .un_push_ready(unch_ready),
     .pt_res_ready(pt_res_ready)
 );

@@ -5,6 +5,7 @@ module kp_link_free_chk #(
     input logic clk,
     input logic rst_n,
     input logic fl_sleep,
+    input logic fl_bank_awake,
     input logic fl_pop,
     input logic fl_avail_next,
     input logic fl_free_nz,
@@ -13,12 +14,13 @@ module kp_link_free_chk #(
     input logic [$clog2(ROWS)-1:0] fl_push0_row,
     input logic fl_push1_valid,
     input logic [$clog2(ROWS)-1:0] fl_push1_row,
-    input logic fl_push1_room,
     input logic fl_parity_err,
-    input logic [1:0] head_count_q,
+    input logic fl_busy,
+    input logic ram_awake,
+    input logic [2:0] head_count_q,
     input logic [$clog2(PUSH_DEPTH+1)-1:0] push_count_q,
     input logic [$clog2(PUSH_DEPTH+1)-1:0] push_next_count,
-    input logic [$clog2(ROWS):0] stack_count_q,
+    input logic [$clog2(ROWS)-1:0] pair_count_q,
     input logic [$clog2(ROWS):0] bump_q,
     input logic [$clog2(ROWS):0] alloc_q,
     input logic read_pending_q,
@@ -63,29 +65,43 @@ module kp_link_free_chk #(
   // every row of the bank is either allocated or in exactly one part of the free list
   a_conserve :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
-      32'(alloc_q) + 32'(head_count_q) + 32'(push_count_q) + 32'(stack_count_q)
-      + (ROWS - 32'(bump_q)) + 32'(read_pending_q) == ROWS);
+      32'(alloc_q) + 32'(head_count_q) + 32'(push_count_q) + 2 * 32'(pair_count_q)
+      + (ROWS - 32'(bump_q)) + 2 * 32'(read_pending_q) == ROWS);
 
   a_pop_avail :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) fl_pop |-> head_count_q != '0);
 
-  a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 32'(push_next_count) <= PUSH_DEPTH);
-
-  a_rollback_room :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) fl_push1_valid |-> fl_push1_room);
-
+  // The spills drain two rows whenever the head cache leaves two, so three rows
+  // at most wait in the push buffer, whatever the pushes.
   a_push_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 32'(push_count_q) <= PUSH_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 32'(push_count_q) <= PUSH_DEPTH - 1);
 
-  a_push1_room_rule :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) fl_push1_room == (32'(push_count_q) <= PUSH_DEPTH - 2));
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 32'(push_next_count) <= PUSH_DEPTH - 1);
+
+  a_spill_pair :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) ram_write |-> push_count_q >= 2);
+
+  // the ram is reached only while the bank is awake, which every pop and push needs
+  a_access_awake :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      fl_pop || fl_push0_valid || fl_push1_valid |-> fl_bank_awake && ram_awake);
 
   a_bump_bound :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 32'(bump_q) <= ROWS);
 
+  a_pair_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) 2 * 32'(pair_count_q) <= ROWS);
+
+  a_write_below_top :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) ram_write |-> 2 * 32'(pair_count_q) < ROWS);
+
   a_read_below_top :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) read_pending_q |-> 32'(stack_count_q) < ROWS);
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) read_pending_q |-> 2 * 32'(pair_count_q) < ROWS);
+
+  // a pair read in flight finds room for both rows
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) read_pending_q |-> head_count_q <= 3'd2);
 
   // the error injection tests corrupt stored words on purpose and turn this check off
 `ifndef KP_CHK_ALLOW_PARITY
@@ -104,10 +120,15 @@ module kp_link_free_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) fl_free_nz == (32'(alloc_q) != ROWS));
 
   a_head_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) head_count_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) head_count_q <= 3'd4);
 
   a_one_access :
   assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty) !(ram_read && ram_write));
+
+  // an idle list holds at most one row in the push buffer, and only with a full head cache
+  a_idle_parked :
+  assert property (@(posedge clk) disable iff (!rst_n || kp_scan_pkg::scan_dirty)
+      !fl_busy |-> push_count_q == '0 || (push_count_q == 1 && head_count_q == 3'd4));
 
   // only a bank without allocated cells is put to sleep
   a_sleep_empty :
@@ -123,6 +144,7 @@ bind kp_link_free kp_link_free_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .fl_sleep(fl_sleep),
+    .fl_bank_awake(fl_bank_awake),
     .fl_pop(fl_pop),
     .fl_avail_next(fl_avail_next),
     .fl_free_nz(fl_free_nz),
@@ -131,12 +153,13 @@ bind kp_link_free kp_link_free_chk #(
     .fl_push0_row(fl_push0_row),
     .fl_push1_valid(fl_push1_valid),
     .fl_push1_row(fl_push1_row),
-    .fl_push1_room(fl_push1_room),
     .fl_parity_err(fl_parity_err),
+    .fl_busy(fl_busy),
+    .ram_awake(ram_awake),
     .head_count_q(head_count_q),
     .push_count_q(push_count_q),
     .push_next_count(push_next_count),
-    .stack_count_q(stack_count_q),
+    .pair_count_q(pair_count_q),
     .bump_q(bump_q),
     .alloc_q(alloc_q),
     .read_pending_q(read_pending_q),

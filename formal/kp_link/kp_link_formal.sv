@@ -119,7 +119,8 @@ module kp_link_formal #(
       .BANKS(BANKS),
       .ROWS(ROWS),
       .PEND_DEPTH(4),
-      .DEC_DEPTH(4)
+      .DEC_DEPTH(4),
+      .LOG_DEPTH(16)
   ) dut (
       .clk(clk),
       .scan_en(1'b0),
@@ -230,6 +231,16 @@ module kp_link_formal #(
   // shadow of the allocated cells and of each bank's free-list ram
   logic [CELLS-1:0] allocated_q;
   logic [ROW_W-1:0] stack_q[BANKS][ROWS];
+  wire [BANKS-1:0] free_write = {dut.g_bank[1].u_free.ram_write, dut.g_bank[0].u_free.ram_write};
+  wire [ROW_W-2:0] free_addr[BANKS];
+  wire [ROW_W-1:0] spill_low[BANKS];
+  wire [ROW_W-1:0] spill_high[BANKS];
+  assign free_addr[0] = dut.g_bank[0].u_free.ram_addr[ROW_W-2:0];
+  assign free_addr[1] = dut.g_bank[1].u_free.ram_addr[ROW_W-2:0];
+  assign spill_low[0] = dut.g_bank[0].u_free.spill_low[ROW_W-1:0];
+  assign spill_low[1] = dut.g_bank[1].u_free.spill_low[ROW_W-1:0];
+  assign spill_high[0] = dut.g_bank[0].u_free.spill_high[ROW_W-1:0];
+  assign spill_high[1] = dut.g_bank[1].u_free.spill_high[ROW_W-1:0];
 
   wire roll_free = dut.rb_free_valid;
   wire [CELL_W-1:0] roll_cell = dut.rb_free_cell;
@@ -245,36 +256,42 @@ module kp_link_formal #(
   end
 
   always_ff @(posedge clk) begin
-    if (dut.g_bank[0].u_free.ram_write) stack_q[0][dut.g_bank[0].u_free.ram_addr] <= dut.g_bank[0].u_free.spill_row;
-    if (dut.g_bank[1].u_free.ram_write) stack_q[1][dut.g_bank[1].u_free.ram_addr] <= dut.g_bank[1].u_free.spill_row;
+    for (int b = 0; b < BANKS; b++) begin
+      if (free_write[b]) begin
+        stack_q[b][2*free_addr[b]] <= spill_low[b];
+        stack_q[b][2*free_addr[b]+1] <= spill_high[b];
+      end
+    end
   end
 
   // where each row of a bank sits in its free list
-  logic [1:0] head_count[BANKS];
-  logic [ROW_W-1:0] head_row[BANKS][2];
+  logic [2:0] head_count[BANKS];
+  logic [ROW_W-1:0] head_row[BANKS][4];
   logic [2:0] push_count[BANKS];
   logic [ROW_W-1:0] push_row[BANKS][PUSH_DEPTH];
   logic [2:0] stack_count[BANKS];
   logic [2:0] bump[BANKS];
   logic read_pending[BANKS];
-  logic [ROW_W-1:0] read_row[BANKS];
+  logic [ROW_W-1:0] read_row[BANKS][2];
 
   assign head_count[0] = dut.g_bank[0].u_free.head_count_q;
   assign head_count[1] = dut.g_bank[1].u_free.head_count_q;
   assign push_count[0] = dut.g_bank[0].u_free.push_count_q;
   assign push_count[1] = dut.g_bank[1].u_free.push_count_q;
-  assign stack_count[0] = dut.g_bank[0].u_free.stack_count_q;
-  assign stack_count[1] = dut.g_bank[1].u_free.stack_count_q;
+  assign stack_count[0] = 3'(2 * dut.g_bank[0].u_free.pair_count_q);
+  assign stack_count[1] = 3'(2 * dut.g_bank[1].u_free.pair_count_q);
   assign bump[0] = dut.g_bank[0].u_free.bump_q;
   assign bump[1] = dut.g_bank[1].u_free.bump_q;
   assign read_pending[0] = dut.g_bank[0].u_free.read_pending_q;
   assign read_pending[1] = dut.g_bank[1].u_free.read_pending_q;
-  assign read_row[0] = dut.g_bank[0].u_free.ram_rdata[ROW_W-1:0];
-  assign read_row[1] = dut.g_bank[1].u_free.ram_rdata[ROW_W-1:0];
-  assign head_row[0][0] = dut.g_bank[0].u_free.head_q[0];
-  assign head_row[0][1] = dut.g_bank[0].u_free.head_q[1];
-  assign head_row[1][0] = dut.g_bank[1].u_free.head_q[0];
-  assign head_row[1][1] = dut.g_bank[1].u_free.head_q[1];
+  assign read_row[0][0] = dut.g_bank[0].u_free.read_low_row;
+  assign read_row[0][1] = dut.g_bank[0].u_free.read_high_row;
+  assign read_row[1][0] = dut.g_bank[1].u_free.read_low_row;
+  assign read_row[1][1] = dut.g_bank[1].u_free.read_high_row;
+  for (genvar i = 0; i < 4; i++) begin : g_head
+    assign head_row[0][i] = dut.g_bank[0].u_free.head_q[i];
+    assign head_row[1][i] = dut.g_bank[1].u_free.head_q[i];
+  end
   for (genvar i = 0; i < PUSH_DEPTH; i++) begin : g_push
     assign push_row[0][i] = dut.g_bank[0].u_free.push_q[2'(dut.g_bank[0].u_free.push_rd_q + 2'(i))];
     assign push_row[1][i] = dut.g_bank[1].u_free.push_q[2'(dut.g_bank[1].u_free.push_rd_q + 2'(i))];
@@ -288,7 +305,7 @@ module kp_link_formal #(
     for (int b = 0; b < BANKS; b++) begin
       for (int r = 0; r < ROWS; r++) begin
         copies[b*ROWS+r] = 4'(allocated_q[b*ROWS+r]) + 4'(r >= bump[b]);
-        for (int i = 0; i < 2; i++) begin
+        for (int i = 0; i < 4; i++) begin
           copies[b*ROWS+r] += 4'(i < head_count[b] && head_row[b][i] == r);
         end
         for (int i = 0; i < PUSH_DEPTH; i++) begin
@@ -297,7 +314,8 @@ module kp_link_formal #(
         for (int i = 0; i < ROWS; i++) begin
           copies[b*ROWS+r] += 4'(i < stack_count[b] && stack_q[b][i] == r);
         end
-        copies[b*ROWS+r] += 4'(read_pending[b] && read_row[b] == r);
+        copies[b*ROWS+r] += 4'(read_pending[b] && read_row[b][0] == r);
+        copies[b*ROWS+r] += 4'(read_pending[b] && read_row[b][1] == r);
         used_count += 4'(allocated_q[b*ROWS+r]);
       end
     end
@@ -333,7 +351,6 @@ module kp_link_formal #(
       cover (rd_fire && roll_free);
       cover (wr_write && reused_q[wr_cell]);
       cover (wr_nofree);
-      cover (stack_count[0] != 3'd0);
       cover (sleep_q[1] && reused_q[ROWS]);
       cover (dut.u_queue.cm_valid && dut.u_queue.cm_tail_leaves);
     end

@@ -60,7 +60,7 @@ module kp_link (
   parameter ROWS = 2048;
   parameter PEND_DEPTH = 16;
   parameter DEC_DEPTH = 32;
-  parameter ROLL_DEPTH = 16;
+  parameter LOG_DEPTH = 1024;
 
   // verilator lint_off UNUSEDPARAM
   `include "kp_params.vh"
@@ -73,7 +73,6 @@ module kp_link (
   localparam ROW_W = $clog2(ROWS);
   localparam CELL_W = BANK_W + ROW_W;
   localparam CC_W = KP_PKT_CELLS_W;
-  localparam ROLL_W = 2 * CELL_W + CC_W;
   localparam DEC_ST_W = KP_DEC_W - KP_DEC_ADMIT;
   localparam [KP_LEN_W-1:0] FCS_BYTES = 4;
   localparam [31:0] LAST_PORT_32 = NUM_PORTS - 1;
@@ -223,14 +222,13 @@ module kp_link (
   wire [BANK_W-1:0] link_bank = link_prev[CELL_W-1:ROW_W];
 
   // resolution: one packet a cycle, ports in turn
-  wire roll_room;
   wire unch_ready;
   wire [NUM_PORTS-1:0] res_cand;
   wire [NUM_PORTS-1:0] res_back;
 
   // rollback test of each port's head packet
-  // The rollback unit, the held count and the port pick all take it from
-  // here. It is formed from the record, so only the pop is late after it.
+  // The held count takes it from here. It is formed from the record, so only
+  // the pop is late after it.
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_cand
       wire [DEC_ST_W-1:0] dec = pt_res_dec[p*DEC_ST_W+:DEC_ST_W];
@@ -239,8 +237,8 @@ module kp_link (
       wire need_unch = admit && !commit && dec[KP_DEC_QPCHG-KP_DEC_ADMIT] && !dec[KP_DEC_CARVE-KP_DEC_ADMIT];
       assign res_back[p] = !commit && (pt_res_cells[p*CC_W+:CC_W] != {CC_W{1'b0}});
 
-      // a port waits only for the resources its head packet needs
-      assign res_cand[p] = pt_res_ready[p] && (roll_room || !res_back[p]) && (unch_ready || !need_unch);
+      // a port waits only for an uncharge slot, when its head packet needs one
+      assign res_cand[p] = pt_res_ready[p] && (unch_ready || !need_unch);
     end
   endgenerate
   reg [KP_PORT_W-1:0] rr_q;
@@ -382,88 +380,35 @@ module kp_link (
   end
 
   // rollback and release
-  wire [BANKS-1:0] rb_link_en;
-  wire [ROW_W-1:0] rb_link_row;
-  wire [BANKS-1:0] rb_link_grant;
-  wire [BANKS*CELL_W-1:0] rb_link_data;
-  wire [BANKS-1:0] fl_room;
+  // Every written cell is also logged by port, so a rolled-back packet is
+  // freed from the log and never waits for the link rams. Resolution hands
+  // each packet that wrote cells to the rollback unit, which never refuses it.
   wire rb_free_valid;
   wire [CELL_W-1:0] rb_free_cell;
-  wire [BANK_W-1:0] rb_tail_bank;
-  wire [BANKS-1:0] rb_splice_en;
-  wire [ROW_W-1:0] rb_splice_row;
-  wire [CELL_W-1:0] rb_splice_data;
+  wire rb_parity_err;
   wire rb_busy;
   wire rl_busy;
-  wire splice_ready;
-  wire [BANKS-1:0] rb_walk_block;
-  wire [BANKS-1:0] lr_full;
   wire [BANK_W-1:0] rb_bank = rb_free_cell[CELL_W-1:ROW_W];
-  wire rb_add = |(res_pop & res_back);
-
-  // rolled-back chains wait here for their splice
-  // A splice can wait for the link write buffer of the list's tail bank,
-  // while packets complete at up to one a cycle, so resolution waits only for
-  // room in this queue.
-  // verilator lint_off UNUSEDSIGNAL
-  wire roll_wr_ready;
-  wire [$clog2(ROLL_DEPTH):0] roll_count;
-  // verilator lint_on UNUSEDSIGNAL
-  wire roll_empty;
-  wire roll_full;
-  wire roll_valid;
-  wire [ROLL_W-1:0] roll_data;
-  wire roll_take = roll_valid && splice_ready;
-
-  kp_fifo #(
-      .WIDTH (ROLL_W),
-      .DEPTH (ROLL_DEPTH),
-      .BYPASS(1)
-  ) u_roll_queue (
-      .clk(clk),
-      .scan_en(scan_en),
-      .rst_n(rst_n),
-      .wr_valid(rb_add),
-      .wr_ready(roll_wr_ready),
-      .wr_data({rs_cells, rs_tail, rs_head}),
-      .rd_valid(roll_valid),
-      .rd_ready(splice_ready),
-      .rd_data(roll_data),
-      .count(roll_count),
-      .full(roll_full),
-      .empty(roll_empty)
-  );
-
-  assign roll_room = !roll_full;
-
-  // a rolled-back chain is joined to the list by one link write in its tail's bank
-  // An empty list takes a chain without a link write, so the bank of its
-  // tail, which has no reset and is stale then, is ignored.
-  assign splice_ready = !rb_busy || !lr_full[rb_tail_bank];
 
   kp_link_roll #(
+      .NUM_PORTS(NUM_PORTS),
       .BANKS(BANKS),
       .ROWS(ROWS),
-      .BACKLOG(32)
+      .LOG_DEPTH(LOG_DEPTH)
   ) u_roll (
       .clk(clk),
       .rst_n(rst_n),
-      .rb_add_valid(roll_take),
-      .rb_add_head(roll_data[CELL_W-1:0]),
-      .rb_add_tail(roll_data[CELL_W+:CELL_W]),
-      .rb_add_cells(roll_data[2*CELL_W+:CC_W]),
-      .rb_tail_bank(rb_tail_bank),
-      .rb_splice_en(rb_splice_en),
-      .rb_splice_row(rb_splice_row),
-      .rb_splice_data(rb_splice_data),
-      .rb_link_en(rb_link_en),
-      .rb_link_row(rb_link_row),
-      .rb_link_grant(rb_link_grant),
-      .rb_link_data(rb_link_data),
-      .rb_free_room(fl_room),
+      .scan_en(scan_en),
+      .rb_log_valid(bf_wr_valid && bf_wr_write),
+      .rb_log_port(bf_wr_port),
+      .rb_log_cell(bf_wr_cell),
+      .rb_job_valid(res_valid && (rs_cells != {CC_W{1'b0}})),
+      .rb_job_port(rs_port),
+      .rb_job_back(!rs_commit),
+      .rb_job_cells(rs_cells),
       .rb_free_valid(rb_free_valid),
       .rb_free_cell(rb_free_cell),
-      .rb_walk_block(rb_walk_block),
+      .rb_parity_err(rb_parity_err),
       .rb_busy(rb_busy)
   );
 
@@ -534,6 +479,7 @@ module kp_link (
   );
 
   // walker
+  wire [BANKS-1:0] lr_full;
   wire [BANKS-1:0] wk_link_en;
   wire [ROW_W-1:0] wk_link_row;
   wire [BANKS*CELL_W-1:0] lr_walk_data;
@@ -571,7 +517,7 @@ module kp_link (
       .wk_pkt_desc(wk_pkt_desc),
       .wk_pkt_pop(wk_pkt_pop),
       .wk_link_data(wk_link_data),
-      .wk_link_full(lr_full | rb_walk_block),
+      .wk_link_full(lr_full),
       .wk_link_en(wk_link_en),
       .wk_link_row(wk_link_row),
       .sc_rd_room(sc_rd_room),
@@ -608,7 +554,6 @@ module kp_link (
           .fl_push1_row(rb_free_cell[ROW_W-1:0]),
           .fl_avail_next(fl_avail_next[b]),
           .fl_head(lk_fl_head[b*ROW_W+:ROW_W]),
-          .fl_push1_room(fl_room[b]),
           .fl_live(lk_bank_live[b]),
           .fl_free_nz(lk_bank_free_nz[b]),
           .fl_parity_err(fl_parity_err[b]),
@@ -630,13 +575,6 @@ module kp_link (
           .lr_wr_en(link_wr && (link_bank == b)),
           .lr_wr_row(link_prev[ROW_W-1:0]),
           .lr_wr_data(bf_wr_cell),
-          .lr_wr2_en(rb_splice_en[b]),
-          .lr_wr2_row(rb_splice_row),
-          .lr_wr2_data(rb_splice_data),
-          .lr_roll_en(rb_link_en[b]),
-          .lr_roll_row(rb_link_row),
-          .lr_roll_grant(rb_link_grant[b]),
-          .lr_roll_data(rb_link_data[b*CELL_W+:CELL_W]),
           .lr_full(lr_full[b]),
           .lr_parity_err(lr_parity_err[b]),
           .lr_busy(lr_busy[b])
@@ -644,34 +582,15 @@ module kp_link (
     end
   endgenerate
 
-  // write steering
-  // An arriving cell's link is written in the bank of the cell before it, and
-  // a full link write buffer refuses rollback reads and splices. New cells
-  // therefore avoid the bank the rollback reads and, while a chain waits for
-  // its splice, the bank of the list's tail, as long as another awake bank
-  // has a free cell.
-  // The flags are registered from the next state of the free lists, so that the
-  // write bank choice starts from registers. The test for another awake bank
-  // takes the banks awake in the cycle before the flags are used. At a wake or a
-  // sleep that can hold a cell for a cycle but never sends it to a bank that is
-  // not awake, because the buffer masks the flags with its own register of the
-  // banks awake in their cycle.
+  // free flags, registered from the next state of the free lists so that the
+  // write bank choice starts from registers
   reg [BANKS-1:0] lk_fl_avail_q;
-  reg [BANKS-1:0] splice_bank;
-  always @(*) begin
-    for (i = 0; i < BANKS; i = i + 1) begin
-      splice_bank[i] = !roll_empty && rb_busy && (rb_tail_bank == i[BANK_W-1:0]);
-    end
-  end
-
-  wire [BANKS-1:0] steer_free = fl_avail_next & ~rb_link_en & ~splice_bank;
-  wire steer_other = |(steer_free & bf_bank_awake);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_fl_avail_q <= {BANKS{1'b0}};
     end else begin
-      lk_fl_avail_q <= steer_other ? steer_free : fl_avail_next;
+      lk_fl_avail_q <= fl_avail_next;
     end
   end
 
@@ -709,11 +628,10 @@ module kp_link (
   // sum is formed for each step of the write and the rollback free (+1, 0 or
   // -1), with and without the decrement, and with and without the cells of a
   // rolled-back admitted packet, which are held again until freed. Those cells
-  // are taken from each port's pending record, because the result pick follows
-  // the room of the rollback queue. Each sum is joined to its high bits ahead,
-  // and the strobes only pick a whole count. The void of a packet that starts
-  // in this cycle and the rollback free both follow the bank grants, so they
-  // pick last rather than mask an addend.
+  // are taken from each port's pending record, so the late result pick only
+  // selects a sum. Each sum is joined to its high bits ahead, and the strobes
+  // only pick a whole count. The void of a packet that starts in this cycle
+  // picks last rather than mask an addend.
   localparam HIGH_W = KP_CNT_W - CC_W;
 
   // whole count from a low sum with its carry and borrow
@@ -793,7 +711,7 @@ module kp_link (
     end else begin
       used_q <= used_next;
       held_q <= held_next;
-      parity_q <= |{fl_parity_err, lr_parity_err, qu_parity_err};
+      parity_q <= |{fl_parity_err, lr_parity_err, qu_parity_err, rb_parity_err};
     end
   end
 
@@ -803,7 +721,7 @@ module kp_link (
   assign lk_held_cells = held_q;
   assign lk_used_cells = used_q;
   assign lk_int_parity = parity_q;
-  assign lk_busy = (|pt_busy) || cm_valid_q || rb_busy || !roll_empty || rl_busy || qu_busy || wk_busy
+  assign lk_busy = (|pt_busy) || cm_valid_q || rb_busy || rl_busy || qu_busy || wk_busy
                  || (|fl_busy) || (|lr_busy);
 
 endmodule

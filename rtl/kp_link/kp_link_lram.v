@@ -10,13 +10,6 @@ module kp_link_lram (
     lr_wr_en,
     lr_wr_row,
     lr_wr_data,
-    lr_wr2_en,
-    lr_wr2_row,
-    lr_wr2_data,
-    lr_roll_en,
-    lr_roll_row,
-    lr_roll_grant,
-    lr_roll_data,
     lr_full,
     lr_parity_err,
     lr_busy
@@ -44,18 +37,11 @@ module kp_link_lram (
   input wire lr_wr_en;
   input wire [ROW_W-1:0] lr_wr_row;
   input wire [CELL_W-1:0] lr_wr_data;
-  input wire lr_wr2_en;
-  input wire [ROW_W-1:0] lr_wr2_row;
-  input wire [CELL_W-1:0] lr_wr2_data;
-  input wire lr_roll_en;
-  input wire [ROW_W-1:0] lr_roll_row;
-  output wire lr_roll_grant;
-  output wire [CELL_W-1:0] lr_roll_data;
   output wire lr_full;
   output wire lr_parity_err;
   output wire lr_busy;
 
-  // write buffer, a ring; full leaves room for the two writes of one cycle
+  // write buffer, a ring; full keeps a spare slot for the write of the cycle
   reg [ROW_W-1:0] buf_row_q[0:BUF_DEPTH-1];
   reg [CELL_W-1:0] buf_data_q[0:BUF_DEPTH-1];
   reg [BI_W-1:0] wr_ptr_q;
@@ -65,8 +51,6 @@ module kp_link_lram (
 
   reg walk_fwd_q;
   reg [CELL_W-1:0] walk_fwd_data_q;
-  reg roll_fwd_q;
-  reg [CELL_W-1:0] roll_fwd_data_q;
   reg check_q;
   reg parity_err_q;
 
@@ -77,37 +61,27 @@ module kp_link_lram (
   // forwarding, youngest match wins
   reg walk_hit;
   reg [CELL_W-1:0] walk_hit_data;
-  reg roll_hit;
-  reg [CELL_W-1:0] roll_hit_data;
   reg [BI_W-1:0] age_slot;
   integer i;
   always @(*) begin
     walk_hit = 1'b0;
     walk_hit_data = buf_data_q[rd_ptr_q];
-    roll_hit = 1'b0;
-    roll_hit_data = buf_data_q[rd_ptr_q];
     age_slot = rd_ptr_q;
     for (i = 0; i < BUF_DEPTH; i = i + 1) begin
       if (i < buf_count_q && buf_row_q[age_slot] == lr_walk_row) begin
         walk_hit = 1'b1;
         walk_hit_data = buf_data_q[age_slot];
       end
-      if (i < buf_count_q && buf_row_q[age_slot] == lr_roll_row) begin
-        roll_hit = 1'b1;
-        roll_hit_data = buf_data_q[age_slot];
-      end
       age_slot = age_slot + 1'b1;
     end
   end
 
-  // port order: walker, a full buffer, rollback, buffered write
+  // port order: walker, then a buffered write
   wire buf_nonempty = buf_count_q != {BC_W{1'b0}};
   wire walk_ram = lr_walk_en && !walk_hit;
-  wire roll_served = lr_roll_en && !lr_walk_en && (roll_hit || (access_ok && !full_q));
-  wire roll_ram = roll_served && !roll_hit;
-  wire drain = access_ok && buf_nonempty && !walk_ram && !roll_ram;
-  wire ram_read = walk_ram || roll_ram;
-  wire [ROW_W-1:0] read_row = lr_walk_en ? lr_walk_row : lr_roll_row;
+  wire drain = access_ok && buf_nonempty && !walk_ram;
+  wire ram_read = walk_ram;
+  wire [ROW_W-1:0] read_row = lr_walk_row;
 
   kp_ram_sp #(
       .DEPTH(ROWS),
@@ -126,42 +100,33 @@ module kp_link_lram (
       .ram_awake(ram_awake)
   );
 
-  // buffer next state; the write slots come from the write pointer alone, off the walker loop
-  wire [BI_W-1:0] buf_slot2 = wr_ptr_q + {{(BI_W - 1) {1'b0}}, lr_wr_en};
-  wire [BI_W-1:0] wr_ptr_next = buf_slot2 + {{(BI_W - 1) {1'b0}}, lr_wr2_en};
+  // buffer next state; the write slot comes from the write pointer alone, off the walker loop
+  wire [BI_W-1:0] wr_ptr_next = wr_ptr_q + {{(BI_W - 1) {1'b0}}, lr_wr_en};
   wire [BC_W-1:0] buf_next_count = buf_count_q - {{(BC_W - 1) {1'b0}}, drain}
-                                 + {{(BC_W - 1) {1'b0}}, lr_wr_en}
-                                 + {{(BC_W - 1) {1'b0}}, lr_wr2_en};
+                                 + {{(BC_W - 1) {1'b0}}, lr_wr_en};
 
   wire buf_clk;
   kp_clock_gate u_buf_gate (
       .clk(clk),
-      .gate_en(lr_wr_en || lr_wr2_en),
+      .gate_en(lr_wr_en),
       .test_en(scan_en),
       .gate_clk(buf_clk)
   );
 
   // The link write settles late, so each entry compares the write pointer
-  // and the pointer after it with its own index ahead of time, and the write
-  // only picks the comparison.
-  wire [BI_W-1:0] wr_ptr_after = wr_ptr_q + 1'b1;
-  reg [BUF_DEPTH-1:0] slot1_hit;
-  reg [BUF_DEPTH-1:0] slot2_hit;
+  // with its own index ahead of time, and the write only picks the comparison.
+  reg [BUF_DEPTH-1:0] slot_hit;
   integer w;
 
   always @(*) begin
     for (w = 0; w < BUF_DEPTH; w = w + 1) begin
-      slot1_hit[w] = lr_wr_en && (wr_ptr_q == w[BI_W-1:0]);
-      slot2_hit[w] = lr_wr2_en && (lr_wr_en ? (wr_ptr_after == w[BI_W-1:0]) : (wr_ptr_q == w[BI_W-1:0]));
+      slot_hit[w] = lr_wr_en && (wr_ptr_q == w[BI_W-1:0]);
     end
   end
 
   always @(posedge buf_clk) begin
     for (w = 0; w < BUF_DEPTH; w = w + 1) begin
-      if (slot2_hit[w]) begin
-        buf_row_q[w]  <= lr_wr2_row;
-        buf_data_q[w] <= lr_wr2_data;
-      end else if (slot1_hit[w]) begin
+      if (slot_hit[w]) begin
         buf_row_q[w]  <= lr_wr_row;
         buf_data_q[w] <= lr_wr_data;
       end
@@ -171,9 +136,6 @@ module kp_link_lram (
   always @(posedge clk) begin
     if (lr_walk_en) begin
       walk_fwd_data_q <= walk_hit_data;
-    end
-    if (roll_served) begin
-      roll_fwd_data_q <= roll_hit_data;
     end
   end
 
@@ -185,7 +147,6 @@ module kp_link_lram (
       buf_count_q <= {BC_W{1'b0}};
       full_q <= 1'b0;
       walk_fwd_q <= 1'b0;
-      roll_fwd_q <= 1'b0;
       check_q <= 1'b0;
       parity_err_q <= 1'b0;
     end else begin
@@ -201,17 +162,12 @@ module kp_link_lram (
       if (lr_walk_en) begin
         walk_fwd_q <= walk_hit;
       end
-      if (roll_served) begin
-        roll_fwd_q <= roll_hit;
-      end
       check_q <= ram_read;
       parity_err_q <= check_q && ^ram_rdata;
     end
   end
 
   assign lr_walk_data = walk_fwd_q ? walk_fwd_data_q : ram_rdata[CELL_W-1:0];
-  assign lr_roll_grant = roll_served;
-  assign lr_roll_data = roll_fwd_q ? roll_fwd_data_q : ram_rdata[CELL_W-1:0];
   assign lr_full = full_q;
   assign lr_parity_err = parity_err_q;
   assign lr_busy = buf_nonempty;

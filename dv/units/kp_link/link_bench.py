@@ -63,6 +63,7 @@ class LinkBench:
         self.nq = self.num_ports * PRIOS
         self.model = LinkModel(self.num_ports, self.banks, self.rows)
         self.cycle = 0
+        self.last_rollback_free = -2
         # cell bus and the buffer's elastic fifo
         self.to_send = [deque() for _ in range(self.num_ports)]
         self.sending = [None] * self.num_ports
@@ -104,7 +105,7 @@ class LinkBench:
             nofree=0,
             read_delayed=0,
             walker_link_forwarded=0,
-            rollback_link_forwarded=0,
+            rollback_free_every_cycle=0,
             link_buffer_full=0,
             sleeps=0,
             reads=0,
@@ -376,6 +377,9 @@ class LinkBench:
             bank = model.split(self.rq[0])[0]
             pushes[bank] = pushes.get(bank, 0) + 1
         if int(d.rb_free_valid.value):
+            if self.last_rollback_free == self.cycle - 1:
+                self.cover["rollback_free_every_cycle"] += 1
+            self.last_rollback_free = self.cycle
             cell = int(d.rb_free_cell.value)
             model.free(cell, by_rollback=True)
             bank = model.split(cell)[0]
@@ -408,8 +412,6 @@ class LinkBench:
             lram = d.g_bank[bank].u_lram
             if int(lram.lr_walk_en.value) and int(lram.walk_hit.value):
                 self.cover["walker_link_forwarded"] += 1
-            if int(lram.roll_served.value) and int(lram.roll_hit.value):
-                self.cover["rollback_link_forwarded"] += 1
             if int(lram.lr_full.value):
                 self.cover["link_buffer_full"] += 1
 
@@ -520,8 +522,9 @@ class LinkBench:
         for bank in range(self.banks):
             fl = d.g_bank[bank].u_free
             alloc = int(fl.alloc_q.value)
-            free = (int(fl.head_count_q.value) + int(fl.push_count_q.value) + int(fl.stack_count_q.value)
-                    + self.rows - int(fl.bump_q.value) + int(fl.read_pending_q.value))
+            # the stack and a read in flight hold pairs of rows
+            free = (int(fl.head_count_q.value) + int(fl.push_count_q.value) + 2 * int(fl.pair_count_q.value)
+                    + self.rows - int(fl.bump_q.value) + 2 * int(fl.read_pending_q.value))
             assert alloc + free == self.rows, f"bank {bank}: {alloc} allocated + {free} free != {self.rows}"
             total += alloc
         assert total == used, f"per-bank allocated {total} != lk_used_cells {used}"

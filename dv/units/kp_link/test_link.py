@@ -35,6 +35,7 @@ async def test_rollback_heavy(dut):
     await bench.run()
     report(dut, bench)
     assert bench.cover["two_pushes_same_bank"] > 0, "two pushes into one free list never happened"
+    assert bench.cover["rollback_free_every_cycle"] > 0, "the rollback never freed cells in consecutive cycles"
 
 
 @cocotb.test()
@@ -59,7 +60,7 @@ async def test_bank_sleep(dut):
 
 @cocotb.test()
 async def test_one_bank(dut):
-    """Only bank 0 is awake, so link writes, rollback reads and the walker share one ram."""
+    """Only bank 0 is awake, so link writes and the walker share one ram and every free meets a pop."""
     bench = LinkBench(dut, Config(packets=300, banks_used=1, max_cells=8, admit_rate=0.9,
                                   good_rate=0.9, deq_rate=1.0, room_rate=1.0, read_delay_rate=0.0,
                                   write_stall_rate=0.0, bus_rate=1.0, seed=SEED + 5))
