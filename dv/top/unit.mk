@@ -286,6 +286,33 @@ top_kp4_fail_burst.MODULE := test_top_fail_burst
 top_fail_burst.PARTS := fcs_every_frame fcs_every_short_frame every_third_failing random_failing_mix
 top_kp4_fail_burst.PARTS := fcs_every_frame fcs_every_short_frame every_third_failing random_failing_mix
 
+# a long failing frame and then short frames, nine in ten failing, in groups at a beat every cycle on every port,
+# on both builds, on Verilator only
+TESTS += top_fail_long top_kp4_fail_long
+top_fail_long.TOP := kp_top
+top_fail_long.SOURCES := rtl/kp1.f
+top_fail_long.PARAMS := NUM_PORTS=1 MAC_W=512
+top_fail_long.MODULE := test_top_fail_long
+top_kp4_fail_long.TOP := kp_top
+top_kp4_fail_long.SOURCES := rtl/kp4.f
+top_kp4_fail_long.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_fail_long.MODULE := test_top_fail_long
+
+# cells held for failing frames, sampled over the register port against the bound of the specification while the
+# host drains a backlog, on both builds, on Verilator only. The line-rate case is the first part, and the case at a
+# beat every cycle runs in the last part, which takes the cases that PARTS does not name.
+TESTS += top_held_bound top_kp4_held_bound
+top_held_bound.TOP := kp_top
+top_held_bound.SOURCES := rtl/kp1.f
+top_held_bound.PARAMS := NUM_PORTS=1 MAC_W=512
+top_held_bound.MODULE := test_top_held_bound
+top_kp4_held_bound.TOP := kp_top
+top_kp4_held_bound.SOURCES := rtl/kp4.f
+top_kp4_held_bound.PARAMS := NUM_PORTS=4 MAC_W=128
+top_kp4_held_bound.MODULE := test_top_held_bound
+top_held_bound.PARTS := line_rate
+top_kp4_held_bound.PARTS := line_rate
+
 # minimum-size RoCEv2 frames at line rate with PFC and other control frames among them, on both builds, on
 # Verilator only because the paced MAC driver and the tx_pause monitor step every cycle in Python
 TESTS += top_pfc_rx_rate top_kp4_pfc_rx_rate
