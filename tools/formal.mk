@@ -9,8 +9,10 @@ FORMAL_TARGETS :=
 include tools/jobs.mk
 
 # Left out of CI: the link unit's bmc to 14 steps, which did not end within the hour,
-# and the PFC bmc runs, whose assertions the prove runs of kp_pfc show at every depth.
-FORMAL_LONG := formal-kp_link-bmc formal-kp_pfc-bmc512 formal-kp_pfc-bmc128
+# the free list's induction proof, which took 1,408 s here and whose assertions CI runs
+# to 16 steps (formal-kp_link-free_bmc), and the PFC bmc runs, whose assertions the
+# prove runs of kp_pfc show at every depth.
+FORMAL_LONG := formal-kp_link-bmc formal-kp_link-free formal-kp_pfc-bmc512 formal-kp_pfc-bmc128
 
 .PHONY: formal formal-full formal-tools
 formal-tools:
