@@ -239,9 +239,9 @@ faults were found and fixed, except where the last column says otherwise.
        whose link write buffer stays full while cells arrive every cycle, so
        the rollback stalls and error frames at line rate fill the buffer.
      - high
-     - New cells avoid the bank the rollback reads while another awake bank
-       has a free cell.
-     - Top-level tests ``top_errors`` and ``top_oversize``.
+     - The rollback frees cells from a log of the written cells and reads no
+       links (F6).
+     - Top-level tests ``top_errors``, ``top_oversize`` and ``top_fail_long``.
    * - D-4
      - A 60-byte non-IP frame is charged 144 cells and its surplus is released
        one cell per cycle, so such frames faster than one per 143 cycles build
@@ -382,8 +382,8 @@ faults were found and fixed, except where the last column says otherwise.
        X eight cycles after its first frame began, and that run was not traced
        in the netlist.
      - medium
-     - The tail's bank is ignored while the rollback list is empty, because
-       an empty list takes a chain without a link write.
+     - The rollback list and its splice are gone (F6). Every register of the
+       rollback unit that decides whether it works is reset.
      - ``make gls-kp4``, ``make gls-rtl-x-kp1`` and ``make gls-rtl-x-kp4``.
    * - D-17
      - Started from X, the KP4 netlist sent a one-beat packet of 40 bytes
@@ -1030,11 +1030,10 @@ case, the change and the test or run that covers it.
      - high
      - While a rollback waits, rollbacks and header events take turns in
        the QP pipeline, and the held-back header events are dropped as
-       overrun when the header queue is full. Rolled-back chains pass
-       through a 16-entry queue in front of the splice, new cells avoid the
-       bank of the rollback list's tail while a chain waits, the uncharge
-       queue holds 8 entries, and the admission's mark and decision queues
-       32 and 8. The specification's QP context states the turn rule.
+       overrun when the header queue is full. The uncharge queue holds 8
+       entries, and the admission's mark and decision queues 32 and 8. The
+       specification's QP context states the turn rule. The link's part is
+       mended as F6.
      - ``top_fail_burst`` and ``top_kp4_fail_burst`` (both inputs and a
        seeded random mix), checker assertion ``a_resolve_never_waits``,
        unit tests ``qpctx_kp1`` and ``qpctx_kp4``, planted faults m67 and
@@ -1080,3 +1079,35 @@ case, the change and the test or run that covers it.
        at the neighbour, inputs are driven by an x2 buffer and outputs drive
        4 fF.
      - ``make pnr-kp1`` and ``make pnr-kp4`` (Implementation, Layout).
+   * - F6
+     - A long failing frame followed by one-cell frames at a beat every
+       cycle, nine in ten failing, with banks 2 to 7 asleep. Resolution
+       took a rolled-back packet only while the queue in front of the
+       splice had room. A splice waits while the rollback reads the links
+       of a long chain and the list's tail bank has a full link write
+       buffer, so the queue filled, resolution stalled, a port's
+       pending-packet FIFO was written while full and packets reached the
+       host with another frame's metadata.
+     - high
+     - Every written cell is also logged by port, and every resolved packet
+       that wrote cells becomes a job for the rollback unit, which frees a
+       rolled-back packet's cells from the log at one a cycle. Resolution
+       no longer waits for the rollback, and the rollback neither reads
+       the links nor splices a list.
+     - ``top_fail_long`` and ``top_kp4_fail_long``, checker assertions
+       ``a_resolve_never_waits``, ``a_log_room`` and ``a_job_room``, unit
+       tests ``link_kp1`` and ``link_kp4``, the ``kp_link`` proofs.
+   * - F7
+     - Failing frames while the host reads a backlog, at line rate and at a
+       beat every cycle. The rollback read each cell's link before freeing
+       it, and the walker's reads and full link write buffers took the
+       link RAM first, so it freed fewer cells a cycle than failing frames
+       brought. The held count reached 500 to 650 cells at line rate in
+       KP1 and over 2,000 at a beat every cycle, above H.
+     - high
+     - The rollback frees from the log (F6), one cell in every cycle in
+       which it has one. The free lists spill two rows to their RAM in one
+       word, so they take the host's return and the rollback's free into
+       one bank in every cycle and the rollback never waits for room.
+     - ``top_held_bound`` and ``top_kp4_held_bound`` (parts ``line_rate``
+       and ``beat_rate``), the free-list proof of ``kp_link``.

@@ -85,16 +85,15 @@ the asynchronous resets, whose tree is built in layout.
 Run    Cells    Registers  Area (um2)   Estimate  Pin loads  Fan-out   Fan-out
                                         (ps)      (ps)       WNS (ps)  TNS (ps)
 =====  =======  =========  ===========  ========  =========  ========  ========
-KP1    199,292  63,450     612,732      327       794        129       0
-KP4    318,331  97,444     650,146      141       737        40        0
+KP1    198,919  62,936     614,369      377       845        238       0
+KP4    318,496  96,290     657,324      202       834        143       0
 =====  =======  =========  ===========  ========  =========  ========  ========
 
-Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL of
-commit 728045a, the netlists that the layouts, the equivalence checks and the
-clock-gate tables were taken from. Later commits change RTL comments only, and
-a synthesis run on them gave the same netlists, byte for byte. Each build has 168 ``fakeram7_2048x39``
-macros and 66 (KP1) or 140 (KP4) ``fakeregfile_64x64`` macros, and these take
-most of the area. The admission pipeline built alone (``make
+Both rows come from ``make synth-kp1`` and ``make synth-kp4`` on the RTL that
+frees rolled-back cells from the cell log, the netlists that the layouts, the
+equivalence checks and the clock-gate tables were taken from. Each build has
+168 ``fakeram7_2048x39`` macros and 74 (KP1) or 172 (KP4)
+``fakeregfile_64x64`` macros, and these take most of the area. The admission pipeline built alone (``make
 synth-admission_kp1`` and ``make synth-admission_kp4``) meets the clock with
 547 ps and 299 ps by the estimate. Both builds meet the clock by every
 figure, so ``make synth`` passes. Only the routed layout (Layout, Results)
@@ -104,18 +103,19 @@ decides sign-off timing.
 Build  Figure      Slack    Worst path
                    (ps)
 =====  ==========  =======  ===========================================
-KP1    Estimate    327      the read request register,
-                            ``u_buf.u_rd.bf_rq_cell_q[13]``, to a link
-                            memory's write buffer,
-                            ``u_link.g_bank[7].u_lram.buf_data_q[2][6]``
-KP1    Fan-out     129      a QP pipeline index,
-                            ``u_admission.u_qpctx.qc_idx_s2[4]``, to the
+KP1    Estimate    377      the QP pipeline's valid flag,
+                            ``u_admission.u_qpctx.qc_valid_s3``, to the
                             shared-pool total,
                             ``u_admission.u_admit.u_decide.ad_shared_total[14]``
-KP4    Estimate    141      ``u_buf.u_rd.bf_rq_cell_q[12]`` to
-                            ``u_link.g_bank[2].u_lram.buf_row_q[3][6]``
-KP4    Fan-out     40       ``u_admission.u_qpctx.qc_idx_s3[1]`` to
-                            ``u_admission.u_admit.u_decide.ad_shared_total[14]``
+KP1    Fan-out     238      an ECN minimum,
+                            ``u_admission.u_ecn.ec_q_min_s2[1]``, to the
+                            ECN base product,
+                            ``u_admission.u_ecn.ec_q_base_s3[30]``
+KP4    Estimate    202      ``u_parser.pa_first_s1`` to
+                            ``u_parser.pa_cells_s2[4]``
+KP4    Fan-out     143      the register port's read address,
+                            ``u_csr_pm.u_axil.ar_addr_q[4]``, to its read
+                            data, ``u_csr_pm.rd_data_q[8]``
 =====  ==========  =======  ===========================================
 
 By the fan-out figure the worst slack of each unit is as follows
@@ -125,23 +125,21 @@ telemetry is ``u_sched.u_depth`` and counts under ``u_sched``.
 ==============  ==========  ==========
 Unit            KP1 (ps)    KP4 (ps)
 ==============  ==========  ==========
-u_admission     129         40
-u_link          301         46
-u_csr_pm        782         596
-u_icrc          957         582
-u_pfc           1,336       764
-u_ingress       900         818
-u_sched         838         752
-u_parser        1,085       801
-u_buf           1,331       1,305
-u_pfc_rx        1,553       1,525
-ports           1,962       1,877
+u_admission     238         171
+u_link          484         236
+u_csr_pm        779         143
+u_icrc          915         525
+u_pfc           1,303       655
+u_ingress       955         784
+u_sched         684         832
+u_parser        977         705
+u_buf           1,094       1,255
+u_pfc_rx        1,518       1,517
+ports           1,899       1,890
 ==============  ==========  ==========
 
-The room flag of bank 7's free list, which set the verdict of ``make synth``
-before the write bank choice was registered, has 587 ps (KP1) and 741 ps (KP4)
-by the fan-out figure. On the RTL with the registered choice, the carve check
-then set it: the carve hit measured 46 ps short in KP1 until the carve room was
+On the RTL with the registered write bank choice, the carve check set the
+verdict of ``make synth`` for a time: the carve hit measured 46 ps short in KP1 until the carve room was
 registered (Timing structure, Carve check). Paths within about 200 ps of the
 clock moved by up to that much between runs on nearly the same RTL. The
 held-cell count of ``u_link`` in KP4 gave 205 ps, 0 ps and 18 ps by the fan-out
@@ -160,17 +158,17 @@ the fan-out column above.
 Unit           KP1 failing      KP1 WNS   KP4 failing      KP4 WNS
                endpoints        (ps)      endpoints        (ps)
 =============  ===============  ========  ===============  ========
-u_admission    0 of 9,763       129       0 of 14,890      40
-u_link         0 of 19,388      301       0 of 37,067      46
-u_pfc          0 of 461         1,336     0 of 1,834       764
-u_icrc         0 of 2,714       957       0 of 3,933       582
-u_ingress      0 of 3,970       900       0 of 11,259      818
-u_csr_pm       0 of 13,000      782       0 of 34,677      596
-u_parser       0 of 1,263       1,085     0 of 2,028       801
-u_sched        0 of 12,524      838       0 of 12,600      752
-u_buf          0 of 22,504      1,331     0 of 22,550      1,305
-u_pfc_rx       0 of 648         1,553     0 of 2,592       1,525
-Output ports   0 of 939         1,962     0 of 1,319       1,877
+u_admission    0 of 9,763       238       0 of 14,890      171
+u_link         0 of 19,974      484       0 of 40,277      236
+u_pfc          0 of 461         1,303     0 of 1,834       655
+u_icrc         0 of 2,714       915       0 of 3,933       525
+u_ingress      0 of 3,970       955       0 of 11,259      784
+u_csr_pm       0 of 13,000      779       0 of 34,677      143
+u_parser       0 of 1,263       977       0 of 2,028       705
+u_sched        0 of 12,524      684       0 of 12,600      832
+u_buf          0 of 22,504      1,094     0 of 22,550      1,255
+u_pfc_rx       0 of 648         1,518     0 of 2,592       1,517
+Output ports   0 of 939         1,899     0 of 1,319       1,890
 =============  ===============  ========  ===============  ========
 
 No endpoint fails by this figure in either build. The ten worst paths of each
@@ -245,15 +243,15 @@ Carve check            The room left in the port's carve is formed in stage 1, C
                        the select of the shared total. The outcome is the same for every
                        count, because the sum of the count and the cells stays within
                        CARVE exactly when the room is not negative and holds the cells.
-Free lists             The allocated count and the stack count are formed for every
-(``kp_link_free``)     pop, push and RAM access the cycle can bring, from the registers
-                       alone, and the late strobes only pick one. The parity of both
-                       rows that a spill can take is formed from the push buffer, and
-                       the spill index picks one.
-Push buffer room       The push buffer's count and its room flag are formed for each net
-(``kp_link_free``)     change of the cycle (-2 to +2) from the count register, and the
-                       late pushes of the rollback free and the drains after the pop only
-                       pick one.
+Free lists             The allocated count, the head count and the pair count are formed
+(``kp_link_free``)     for every pop, push and RAM access the cycle can bring, from the
+                       registers alone, and the late strobes only pick one. The parity
+                       of every row that a spill can take is formed from the push
+                       buffer, and the head's take picks one pair.
+Push buffer            The push buffer's count is formed for a cycle with a pop and one
+(``kp_link_free``)     without and for none, one or two pushes, from the count register,
+                       and the late pushes and the pop only pick one. It has no room
+                       flag, because it never holds more than three rows.
 Bank awake flags       Each bank's awake flag comes from the RAM wrapper's own wake
 (``kp_ram_sp``)        timer, as a register set from the next count and gated by the
                        sleep state. The checkers assert the wake time from a history of
@@ -265,8 +263,8 @@ Write bank choice      The choice takes its candidates from two registers formed
 ``kp_link_free``)      and three cycles of sleep history, which spans the wake time as
                        the RAM wrapper counts it. Each free list forms whether its head
                        cache holds a row in the next cycle, for a cycle with a pop and
-                       one without, and the link unit registers the steered flags from
-                       these. Each free list also registers its free flag from the picks
+                       one without, and the link unit registers the flags from these.
+                       Each free list also registers its free flag from the picks
                        of its allocated count, because the flag starts the no-free test,
                        which reaches the link write buffers through the write result.
                        The read mask, the FIFO pressure and the port reject stay live,
@@ -275,10 +273,7 @@ Write bank choice      The choice takes its candidates from two registers formed
                        from the sleep state of that cycle and of the four before it, so
                        it is low in every cycle in which the bank is asleep or waking.
                        The checker asserts that it equals the wrapper's awake flag in
-                       every cycle, and that every write goes to an awake bank. The
-                       steering's test for another awake bank takes the banks of the
-                       cycle before, so at a wake or a sleep the steering can act a
-                       cycle late or hold a cell in the write stage for a cycle. By the
+                       every cycle, and that every write goes to an awake bank. By the
                        fan-out figure the room flag of bank 7's free list went from
                        -7 ps to 665 ps in KP1 and has 765 ps in KP4, and the paths
                        through the choice now start at the read request register, with
@@ -308,7 +303,7 @@ counts (``kp_link``,   free, result pick and decrement meet only the low 8 bits,
                        is formed for each step of the write and the free. An admitted
                        packet that is still being written leaves the cell of the same
                        cycle out of both its increment and its decrement. The rollback
-                       count is formed with and without the cycle's free.
+                       free comes from a register.
 Held count pick        Each low sum of the held count is also formed without the
 (``kp_link``)          decrement, for a packet that starts in the cycle of its decision.
                        The sums with a rolled-back packet, and the test for one, are
@@ -316,9 +311,8 @@ Held count pick        Each low sum of the held count is also formed without the
                        joined to its high bits ahead. The result pick, the void, the
                        write and, last, the rollback free then pick a whole count, so
                        the late strobes pass only through multiplexers.
-Link write buffer      Each entry compares the write pointer, and the pointer after it,
-(``kp_link_lram``)     with its own index ahead of time, and the late link write only
-                       picks the comparison.
+Link write buffer      Each entry compares the write pointer with its own index ahead of
+(``kp_link_lram``)     time, and the late link write only picks the comparison.
 ECN judgement          The queue's minimum, maximum and slope are selected in stage 1 by
 (``kp_ecn``)           the stage-1 queue number, and the QP thresholds are taken in the
                        same stage. The product (d - min) * slope is formed as d * slope
@@ -346,9 +340,7 @@ for the pick and the deficit update), for one and four ports. So was
 ports, with the clock-gate wrapper as a black box. The next held count picked
 from whole counts was shown equal to the carry-select sum it replaced by a
 Yosys SAT proof of the two expressions, for four ports and every input value in
-which at most one port's record is popped. The push buffer's next count and
-room flag of a free list were shown equal to the previous sum and compare in
-the same way, for every count and strobe. The checksum step was compared with
+which at most one port's record is popped. The checksum step was compared with
 the incremental equation for every checksum value and both ECT codepoints.
 These checks were run once and are not part of the repository. The ECN
 products, the carry-save checksum, the floor split, the queue heads and the
@@ -509,7 +501,7 @@ as zero and never read.
 ==============  ================  ====================================  =====
 Memory          Unit              Word                                  Tiles
 ==============  ================  ====================================  =====
-Free list       ``kp_link_free``  12 bits, a row and parity             1
+Free list       ``kp_link_free``  24 bits, two rows, each with parity   1
 Links           ``kp_link_lram``  15 bits, a cell and parity            1
 Descriptors     ``kp_link_dram``  125 bits, as below                    4
 ==============  ================  ====================================  =====
@@ -518,6 +510,19 @@ A queue keeps the descriptor of its tail packet in registers. When a packet
 is committed behind it, the old tail's descriptor is written with the new
 packet's head cell into the row of the old tail's head cell, so a dequeue
 reads the descriptor and the next head in one access.
+
+Each bank's free list keeps a head cache of four rows, a push buffer of four
+rows and a stack of row pairs in its RAM, and hands out rows that were never
+used from a bump pointer first. The stack uses the lower half of the 2,048
+words. In every cycle the head cache takes a whole pair in the cycle after a
+refill read, or else one row from the push buffer, and any two further rows in
+the push buffer are written to the stack as a pair. Both frees of a cycle, a
+cell read toward the host and a cell of the rollback, are therefore always
+taken, even into one bank that is not being allocated from, and at most three
+rows wait in the buffer. A refill is read only while the push buffer is empty
+and the head cache can take the pair, so a spill always has the port. A single
+row can wait in the buffer of an idle bank until a pop or another free, and
+does not keep the unit busy.
 
 =========  =====================================================
 Bits       Descriptor word field
@@ -540,6 +545,44 @@ surplus, the uncharge and the walker take the true counts from the pending
 packet, never from that field. Each build holds 168 ``fakeram7_2048x39``
 macros, four in each descriptor bank (``make synth-kp1``, ``make synth-kp4``).
 
+The rollback (``kp_link_roll``) frees the cells of a failed packet from a log
+rather than by following their links. Every written cell is also written to
+its port's log, and every resolved packet that wrote cells puts a job in a
+queue in resolution order: its port, its cell count and whether it is rolled
+back. A committed packet's job only moves its port's free pointer past its
+cells, in one cycle. A rolled-back packet's job reads one cell a cycle from the
+log, and the cell returns to its free list in the next cycle. The next job is
+taken in the cycle of the last read, so one-cell failing frames free a cell in
+every cycle. Nothing can refuse the rollback, so it never waits, and the
+resolution hands it every packet without a room check. The log and the job
+queue are ``kp_ram_lanes`` memories with four 16-bit lanes to a word, so a
+write changes one lane through the tiles' write mask.
+
+==========  =========================================  ==========  ==========
+Memory      Lane                                        KP1 tiles   KP4 tiles
+==========  =========================================  ==========  ==========
+Cell log    a cell and parity, 1,024 cells a port       4           16
+Job queue   rolled back, port, cells and parity,        4           16
+            one entry for each cell of the log
+==========  =========================================  ==========  ==========
+
+A port's log holds its cells from the oldest one that a job still needs to
+the last one written. Cells are written at most one a cycle over all ports,
+and while a job waits the rollback passes at least one cell a cycle, so the
+logged cells of all ports do not grow while the rollback has work, and they
+never exceed the cells of unresolved packets by more than the few cycles a job
+takes to reach the rollback. In KP1 that is at most a frame being written (255
+cells at the largest ``MAX_FRAME``) and the cells of the frames waiting for
+their decision, about 300 cells. In KP4 a port's jobs can wait behind those of
+the other ports, for as many cycles as the cells queued ahead of them, while
+the port writes a cell every four cycles at most, which adds about a quarter of
+the other ports' cells, so a port's log holds about 550 cells at most. Both
+are below the 1,024 cells of a log. The bound is reasoned, not proven. The checker asserts in every test that no
+job claims a cell not yet logged (``a_claim_logged``) and that a log never
+overwrites a cell a job still needs (``a_log_room``). The job queue holds one
+entry for each cell of the logs, and each job takes at least one cell, so it
+cannot overflow while the logs do not (``a_job_room``).
+
 Clock gating
 ============
 
@@ -556,13 +599,13 @@ the clock-enable monitor of the testbench reads, one file a build
 =====  =====  ===========  ===================  ==========
 Build  Gates  Gated bits   Free-running bits    Free share
 =====  =====  ===========  ===================  ==========
-KP1    475    57,458       5,992                9.4%
-KP4    1,102  92,476       4,968                5.1%
+KP1    460    56,833       6,103                9.7%
+KP4    1,087  91,137       5,153                5.4%
 =====  =====  ===========  ===================  ==========
 
 The figures were read by ``dv/checkers/cg_table.py``, the script of ``make
 cg-tables``, from the netlists of ``make synth-kp1`` and ``make synth-kp4`` on
-the RTL of main, whose netlists are those of commit 728045a. The control frame decoder holds the class-enable
+the RTL of main. The control frame decoder holds the class-enable
 byte and the eight pause times of each port behind gates that open only on
 the beat that carries them, the pause timers and the stuck watch of each port
 sit behind two gates that open while a timer runs, a frame arrives or a watch
@@ -651,17 +694,17 @@ build is taken whole in one run.
 ==========  ==========  =========  ==============================
 Netlist     Result      Wall time  Target
 ==========  ==========  =========  ==============================
-KP1         equivalent  119 s      ``make equiv-kp1``
-KP4         equivalent  227 s      ``make equiv-kp4``
-KP1 routed  equivalent  110 s      ``make equiv-routed-kp1``
-KP4 routed  equivalent  225 s      ``make equiv-routed-kp4``
+KP1         equivalent  110 s      ``make equiv-kp1``
+KP4         equivalent  235 s      ``make equiv-kp4``
+KP1 routed  equivalent  136 s      ``make equiv-routed-kp1``
+KP4 routed  equivalent  258 s      ``make equiv-routed-kp4``
 ==========  ==========  =========  ==============================
 
 Every run ended with exit 0. The routed rows take the final netlist of the
 layout (``6_final.v``), with its clock tree, hold buffers and resized cells,
 against the same reference and stages, and the layout started from the very
-netlist of the row above it. Every row took the RTL of commit 728045a. The
-macros compared at their pins number 234 in KP1 and 308 in KP4. The wall times
+netlist of the row above it. Every row took the RTL of commit e9f925e. The
+macros compared at their pins number 242 in KP1 and 340 in KP4. The wall times
 were measured on an 8-core machine that the layouts, the tests and the
 gate-level runs kept loaded. With the control rule on, three KP1 runs of an
 earlier release had ended with no answer after 17 to 31 minutes.
@@ -692,11 +735,11 @@ frame on every port, after which the host drains every queue.
 =====  ==========================================  ==========  ==================
 Build  Result                                      Wall time   Target
 =====  ==========================================  ==========  ==================
-KP1    passed: 19 packets as the model, the ICRC   127 s       ``make gls-kp1``
+KP1    passed: 19 packets as the model, the ICRC   169 s       ``make gls-kp1``
        drop, 4 marks and 1 CNP request, one XOFF
        and one XON frame, 19 packets stamped,
        CARVE_ADMIT 3 and CARVE_MISS 1
-KP4    passed: 73 packets as the model, the ICRC   250 s       ``make gls-kp4``
+KP4    passed: 73 packets as the model, the ICRC   306 s       ``make gls-kp4``
        drop of each port, 13 marks and 4 CNP
        requests, one XOFF and one XON frame on
        each port, 19 and 18 packets stamped on
@@ -704,8 +747,8 @@ KP4    passed: 73 packets as the model, the ICRC   250 s       ``make gls-kp4``
        CARVE_MISS 1 and 2 on ports 1 and 3
 =====  ==========================================  ==========  ==================
 
-Both netlists were synthesized from the RTL of commit 728045a, and the wall
-times are those of an 8-core machine that ``make test`` and the equivalence
+Both netlists were synthesized from the RTL of commit e9f925e, and the wall
+times are those of an 8-core machine that the layouts and the equivalence
 checks kept loaded. The test turns the telemetry trailer on for the even ports and checks
 that exactly their packets are stamped, carves READ responses on port 0 of
 KP1 and ports 1 and 3 of KP4, and sends eight control frames a port among the
@@ -718,7 +761,7 @@ below).
 =====  ==========================================  ==========  =========================
 Build  Result on the routed netlist                Wall time   Target
 =====  ==========================================  ==========  =========================
-KP1    passed: 19 packets as the model, the ICRC   289 s       ``make gls-routed-kp1``
+KP1    passed: 19 packets as the model, the ICRC   250 s       ``make gls-routed-kp1``
        drop, 4 marks, one XOFF and one XON frame,
        19 packets stamped, the carve counts as
        above
@@ -791,17 +834,17 @@ Each run samples the 18 outputs in 8,104 cycles after reset.
 =====================  ==========================================  ===========================
 Run                    Result                                      Target
 =====================  ==========================================  ===========================
-KP1 netlist from X     passed in 127 s                             ``make xstart-netlist-kp1``
-KP4 netlist from X     passed in 134 s                             ``make xstart-netlist-kp4``
-KP1 RTL from X         passed in 4 s                               ``make xstart-rtl-x-kp1``
+KP1 netlist from X     passed in 169 s                             ``make xstart-netlist-kp1``
+KP4 netlist from X     passed in 186 s                             ``make xstart-netlist-kp4``
+KP1 RTL from X         passed in 5 s                               ``make xstart-rtl-x-kp1``
 KP4 RTL from X         passed in 5 s                               ``make xstart-rtl-x-kp4``
-KP1 RTL, random        passed in 4 s                               ``make xstart-rtl-kp1``
+KP1 RTL, random        passed in 6 s                               ``make xstart-rtl-kp1``
 two-state start
-KP4 RTL, random        passed in 4 s                               ``make xstart-rtl-kp4``
+KP4 RTL, random        passed in 5 s                               ``make xstart-rtl-kp4``
 two-state start
 =====================  ==========================================  ===========================
 
-Every run took the RTL of commit 728045a, the netlist runs through the
+Every run took the RTL of commit e9f925e, the netlist runs through the
 netlists above, with ``tx_pause`` among the outputs watched.
 
 Before the fixes both netlists and both RTL builds from X left ``host_tlast``
@@ -1022,47 +1065,59 @@ Results
 -------
 
 Both builds were laid out whole with ``make pnr-kp1`` and ``make pnr-kp4``
-from the netlists of the synthesis table above (RTL of commit 728045a), with
-``NUM_CORES`` at 3, both at once on an 8-core machine that also ran the
-equivalence checks and ``make test``. The figures come from
-``syn/pnr_check.py`` over the flow's final reports, with propagated clocks and
-extracted parasitics, and with the output minimum delay of -50 ps, the input
-driver and the output load of the constraints.
+from the netlists of the synthesis table above (RTL of commit e9f925e, which
+frees rolled-back cells from the cell log), with ``NUM_CORES`` at 3, both at
+once on an 8-core machine that also ran the equivalence checks and planted
+faults. The figures come from ``syn/pnr_check.py`` over the flow's final
+reports, with propagated clocks and extracted parasitics, and with the output
+minimum delay of -50 ps, the input driver and the output load of the
+constraints.
 
 ==========================  ====================  ====================
 Figure                      KP1                   KP4
 ==========================  ====================  ====================
-Standard cells, macros      287,977, 234          492,301, 308
-Die (um)                    1,116.3 square        1,149.8 square
-Signal nets left unrouted   0 of 309,455          0 of 529,584
+Standard cells, macros      290,989, 242          441,400, 340
+Die (um)                    1,117.8 square        1,156.1 square
+Signal nets left unrouted   0 of 313,026          0 of 480,829
 Router DRC violations       0                     0
-Setup WNS, slow corner      662.93 ps             395.77 ps
-Hold WNS, slow corner       26.63 ps              33.91 ps
-Setup WNS, fast corner      1,589.48 ps           1,481.51 ps
-Hold WNS, fast corner       24.55 ps              18.86 ps
-Worst setup path, slow      a QP pipeline index   a register read
-corner                      to the shared-pool    address to the read
-                            total in              data register of the
-                            ``u_admission``       register block
-                                                  (``u_csr_pm``)
-Worst hold path, fast       a QP pipeline stage   a cell of a port's
-corner                      register to the       accumulator to its
-                            next, in the QP       cell queue macro, in
-                            context of            ``u_ingress``
-                            ``u_admission``
+Setup WNS, slow corner      574.14 ps             501.93 ps
+Hold WNS, slow corner       45.98 ps              31.87 ps
+Setup WNS, fast corner      1,704.02 ps           1,543.01 ps
+Hold WNS, fast corner       17.91 ps              15.90 ps
+Worst setup path, slow      a release count to    the QP context RAM's
+corner                      the shared-pool       read row to the
+                            total in              apply stage of the
+                            ``u_admission``       QP pipeline in
+                                                  ``u_admission``
+Worst hold path, fast       the job register of   a cell of a port's
+corner                      the rollback to its   accumulator to its
+                            job RAM, in           cell queue macro, in
+                            ``u_link``            ``u_ingress``
 Ports without a delay       none but ``clk``      none but ``clk``
 Unconstrained endpoints     none but the first    none but the first
                             register of the       register of the
                             ``qreqn``             ``qreqn``
                             synchronizer          synchronizer
-Wall time of the flow       13 min                18 min
+Wall time of the flow       14 min                19 min
 Verdict                     passes                passes
 ==========================  ====================  ====================
 
 Both layouts pass at their first attempt: every net routed, no router DRC
 violation, and no negative setup or hold slack at either corner, with
-recovery and removal timed. Each build holds 234 (KP1) or 308 (KP4) macros,
-as before.
+recovery and removal timed. The cell log and the job queue add 8 (KP1) and 32
+(KP4) register-file tiles to the macros, and both dies grew by under 4 um a
+side. The output hold figures of the timing query above were taken on the
+layouts of commit 728045a and were not taken again.
+
+Layouts of the rollback turns RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The layouts of the RTL with the rollback turns of the QP pipeline and the
+rollback queue in front of the splice (commit 728045a), with the present
+constraints, passed at their first attempt with KP1 setup 662.93 ps and hold
+26.63 ps at the slow corner (1,589.48 ps and 24.55 ps fast), and KP4 setup
+395.77 ps and hold 33.91 ps (1,481.51 ps and 18.86 ps fast), in 13 and 18
+minutes.
 
 Layouts of the carving RTL
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

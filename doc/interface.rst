@@ -804,10 +804,7 @@ by 0 to 7. A single-bit error is corrected and counted in ``ECC_CORRECTED``. A
 double-bit error is counted in ``ECC_UNCORRECTABLE``, raises its interrupt
 cause, and the packet is delivered with ``host_tuser`` bit 95 set on its last
 beat. Cells are allocated in the lowest awake bank with a free cell that is
-not being read, and neither in the bank whose links a rollback reads nor, while
-a rolled-back frame waits to be joined to the rollback list, in the bank of
-that list's last cell, as long as another awake bank has a free cell. Data
-therefore packs into low banks. A bank with no stored
+not being read. Data therefore packs into low banks. A bank with no stored
 cell can sleep. Bank 0 never sleeps. With ``CTRL.SLEEP_EN`` set, all other
 banks sleep once the buffer has held no cell for ``SLEEP_IDLE`` microseconds.
 Clearing ``CTRL.SLEEP_EN`` wakes every bank. While traffic is present the block
