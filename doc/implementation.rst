@@ -765,7 +765,7 @@ KP1    passed: 19 packets as the model, the ICRC   250 s       ``make gls-routed
        drop, 4 marks, one XOFF and one XON frame,
        19 packets stamped, the carve counts as
        above
-KP4    passed: 73 packets as the model, the ICRC   704 s       ``make gls-routed-kp4``
+KP4    passed: 73 packets as the model, the ICRC   533 s       ``make gls-routed-kp4``
        drop of each port, 13 marks, one XOFF and
        one XON frame on each port, 19 and 18
        packets stamped on ports 0 and 2, the
@@ -931,10 +931,11 @@ An output's minimum delay is -50 ps, so its hold check asks that the output
 change no earlier than 50 ps after that register's edge, and an output
 register on an early leaf of the tree is held back by the hold repair. A
 timing query of the routed designs outside the repository (the flow's final
-database, SDC and SPEF, with propagated clocks) gave the worst hold slack of
-the paths to outputs as 187.47 ps (KP1) and 121.05 ps (KP4) at the slow
-corner and 60.39 ps and 69.90 ps at the fast corner, and that of the paths
-from inputs as 26.63 ps and 81.06 ps slow, 44.40 ps and 62.02 ps fast. The
+database, SDC and SPEF, with propagated clocks) of the layouts of commit
+e9f925e gave the worst hold slack of the paths to outputs as 128.30 ps (KP1)
+and 109.54 ps (KP4) at the slow corner and 52.42 ps and 56.12 ps at the fast
+corner, and that of the paths from inputs as 90.64 ps and 62.26 ps slow,
+62.62 ps and 45.33 ps fast. The
 required times include the reference register's latency, so these checks
 are not vacuous. Every input is driven by ``BUFx2_ASAP7_75t_R`` and every
 output drives 4 fF in every stage of the flow.
@@ -1105,9 +1106,8 @@ Verdict                     passes                passes
 Both layouts pass at their first attempt: every net routed, no router DRC
 violation, and no negative setup or hold slack at either corner, with
 recovery and removal timed. The cell log and the job queue add 8 (KP1) and 32
-(KP4) register-file tiles to the macros, and both dies grew by under 4 um a
-side. The output hold figures of the timing query above were taken on the
-layouts of commit 728045a and were not taken again.
+(KP4) register-file tiles to the macros, and the dies grew by 1.5 um (KP1)
+and 6.3 um (KP4) a side.
 
 Layouts of the rollback turns RTL
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
